@@ -2,6 +2,9 @@
 // Included inside every module body after PIX_W, MAX_TILE and LEVELS_MAX are
 // declared; the localparams are module-scoped, so there is no include guard.
 
+// Every unit includes all definitions and uses only some of them.
+/* verilator lint_off UNUSEDPARAM */
+
 // ---------------------------------------------------------------------------
 // Derived widths (doc/spec.rst, "Coefficient width")
 // ---------------------------------------------------------------------------
@@ -119,3 +122,4 @@ localparam RST_ENABLE = 1'b0;
 localparam RST_SIGNED = 1'b0;
 localparam RST_RCT = 1'b1;
 localparam RST_GRAY = 1'b0;
+/* verilator lint_on UNUSEDPARAM */
