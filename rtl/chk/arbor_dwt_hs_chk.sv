@@ -1,0 +1,32 @@
+// arbor-dwt valid/ready handshake checker: once valid is high it stays high,
+// with the payload unchanged, until the transfer (valid and ready high on a
+// rising edge). Instantiated or bound by the checkers of the stream owners.
+
+module arbor_dwt_hs_chk (
+    clk,
+    rst_n,
+    valid,
+    ready,
+    payload
+);
+  parameter int PAYLOAD_W = 1;
+
+  input logic clk;
+  // disable iff samples the asynchronous reset on the clock, as a checker
+  // should; Verilator reports that as mixed synchronous and async use.
+  /* verilator lint_off SYNCASYNCNET */
+  input logic rst_n;
+  /* verilator lint_on SYNCASYNCNET */
+  input logic valid;
+  input logic ready;
+  input logic [PAYLOAD_W-1:0] payload;
+
+  hs_valid_held :
+  assert property (@(posedge clk) disable iff (!rst_n) valid && !ready |=> valid)
+  else $error("valid dropped before the transfer");
+
+  hs_payload_stable :
+  assert property (@(posedge clk) disable iff (!rst_n) valid && !ready |=> $stable(payload))
+  else $error("payload changed while valid and not ready");
+
+endmodule
