@@ -232,8 +232,9 @@ START
   From IDLE only. Validates the shadow set and, if legal, applies it at
   once; if ENABLE is set the block then begins to take tiles (BOUND, then
   LOAD). An illegal set is rejected: the active set stays, CFG_ERR is set,
-  the block stays IDLE. START clears PENDING. START while BUSY is ignored
-  and sets START_ERR.
+  the block stays IDLE. START clears PENDING; an UPDATE written together
+  with START leaves it set, for the first boundary. START while BUSY is
+  ignored and sets START_ERR.
 
 UPDATE
   Sets PENDING. At the next tile boundary the shadow set is validated and
@@ -246,7 +247,9 @@ ABORT
   Drops the tile in flight and sends an abort marker. A tile is in flight
   from its first accepted pixel until its final beat enters the output
   FIFO. ABORT with no tile in flight (IDLE, BOUND, LOAD before the first
-  pixel, DISCARD, MARK) has no effect.
+  pixel, DISCARD, MARK) has no effect. An ABORT after the last read of a
+  tile but before its final beat enters the FIFO lets the whole tile out,
+  coef_last included, and still sends a marker.
 
 ENABLE cleared by an UPDATE stops the block after the current tile: the
 boundary applies the set and the block goes IDLE until START.
@@ -698,7 +701,7 @@ regs_shd_height     out 16          shadow HEIGHT
 regs_start          out 1           pulse: START, only when seq_busy was low
 regs_abort          out 1           pulse: ABORT
 regs_pending        out 1           UPDATE pending
-seq_pending_clr     in  1           pulse: a boundary or START consumed PENDING
+seq_pending_clr     in  1           pulse: a boundary consumed PENDING
 seq_busy            in  1           STATUS.BUSY
 seq_phase           in  3           STATUS.PHASE
 seq_level           in  LEVEL_W     STATUS.LEVEL
@@ -712,7 +715,9 @@ out_abort_done      in  1           pulse: ABORT_DONE, ABORT_CNT + 1
 irq                 out 1           interrupt
 =================== === =========== ===========================================
 
-START while seq_busy is high sets START_ERR and is not forwarded.
+START while seq_busy is high sets START_ERR and is not forwarded. A forwarded
+START clears PENDING in its own write; an UPDATE in the same write sets it
+again.
 
 arbor_dwt_cfg
 -------------
@@ -785,7 +790,7 @@ port                dir width       meaning
 regs_start          in  1           START (from IDLE)
 regs_abort          in  1           ABORT
 regs_pending        in  1           UPDATE pending
-seq_pending_clr     out 1           pulse: PENDING consumed
+seq_pending_clr     out 1           pulse: a boundary consumed PENDING
 seq_busy            out 1           phase is not IDLE
 seq_phase           out 3           phase code
 seq_level           out LEVEL_W     level of the pass in progress, else 0
@@ -794,7 +799,8 @@ cfg_done,           in  1           cfg answer
 cfg_reject
 cfg_act_*           in  --          active set
 seq_ing_start       out 1           pulse to ingest
-seq_ing_abort       out 1           pulse to ingest (comb: regs_abort in LOAD)
+seq_ing_abort       out 1           *comb* regs_abort in LOAD, but not in a
+                                    cycle with an ingest end event
 seq_desc_*          out --          tile descriptor (log2w, log2h, signed,
                                     rct, gray)
 ing_*               in  --          ingest events
@@ -876,21 +882,28 @@ maps it to the ASAP7 fakeram7_2048x39 macro.
 Checkers
 ========
 
-=================== ========================================================
-checker             asserts
-=================== ========================================================
-arbor_dwt_hs_chk    valid held and payload stable until ready (pixel and
-                    coefficient streams)
-arbor_dwt_mem_chk   one owner drives the memory port; reads and writes in
-                    their slots
-arbor_dwt_seq_chk   FSM in a legal state; credits never above the FIFO
-                    depth; marker never with a beat; engine output valid
-                    and context match the tags
-arbor_dwt_lift_chk  no adder result truncated (no wrap)
-arbor_dwt_out_chk   FIFO never written when full
-arbor_dwt_apb_chk   APB: PENABLE only in an access phase after a setup
-                    phase, address and write data stable in it
-=================== ========================================================
+==================== =======================================================
+checker              asserts
+==================== =======================================================
+arbor_dwt_hs_chk     generic: valid held and payload stable until ready
+                     (bound for the pixel and the coefficient stream)
+arbor_dwt_apb_chk    APB: PENABLE only in an access phase after a setup
+                     phase, address and write data stable in it
+arbor_dwt_cfg_chk    the active set stays legal and changes only when a
+                     validation accepts; done CFG_LAT after a request
+arbor_dwt_lift_chk   no adder result truncated (no wrap); outputs only
+                     LIFT_LAT after a triggering sample, with its context
+arbor_dwt_ingest_chk pixel handshake; no write while idle; one end event
+                     per tile
+arbor_dwt_seq_chk    FSM in a legal state; credits never above the FIFO
+                     depth; marker never with a beat; reads and writes in
+                     their slots
+arbor_dwt_out_chk    FIFO never written when full; coefficient handshake
+arbor_dwt_mem_chk    one owner drives the memory port; engine outputs agree
+                     with the sequencer's tags
+==================== =======================================================
 
-They are bound from ``rtl/chk/arbor_dwt_bind.sv`` in simulation and lint;
-the synthesized design does not contain them.
+Each checker file in ``rtl/chk`` ends with the ``bind`` statement that
+attaches it to its unit, so a unit test compiles a unit with its own
+checker and the top-level build compiles them all (``rtl/arbor_dwt_chk.f``).
+Lint and simulation use them; the synthesized design does not contain them.
