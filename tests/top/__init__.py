@@ -1,0 +1,1 @@
+"""Top-level tests of arbor-dwt: cocotb testcases and their pytest wrapper."""
