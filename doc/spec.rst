@@ -284,7 +284,9 @@ into the tile descriptor and enters LOAD. The descriptor (log2 width, log2
 height, levels, signed, RCT, grayscale) drives the whole tile; nothing is
 read from the registers after LOAD begins. With coef_ready high, the
 cycles from the transfer of a tile's final beat to the next cycle with
-``pix_ready`` high are at most 16 whether or not a change is applied.
+``pix_ready`` high are at most 16 whether or not a change is applied, and
+a change adds at most 16 cycles to the gap from a tile's last pixel to the
+next tile's first, against the same tiles without a change.
 
 A configuration write on the cycle of a tile's last pixel: the APB access
 phase and the transfer of the pixel with ``pix_last`` fall on the same
@@ -655,6 +657,8 @@ barriers, pipeline fill, drain  under 250     design aim
 last pixel to final beat        <= 12,000     ``make test``, budget test
 final beat to pix_ready, with   <= 16         ``make test``, budget test
 a configuration change
+cycles a change adds between    <= 16         ``make test``, budget test
+two tiles
 =============================== ============= =============================
 
 That is about 16,100 cycles a tile, 100 megapixels per second at 400 MHz.

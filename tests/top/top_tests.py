@@ -567,7 +567,8 @@ async def test_backpressure_random(dut):
 async def test_cycle_budget(dut):
     """64x64 at three levels, coef_ready high: one pixel per clock, last pixel
     to final beat within 12,000 cycles, final beat to pix_ready within 16
-    cycles with and without a configuration change."""
+    cycles with and without a configuration change, and a change adding at
+    most 16 cycles between two tiles."""
     first = TileConfig(64, 64, 3)
     changed = TileConfig(64, 64, 3, signed=True, rct=False)
     env = await start_env(dut, 3 * tile_cycles(first) + 10000)
@@ -595,6 +596,18 @@ async def test_cycle_budget(dut):
             failures.append(f"{label}: last pixel to final beat {latency} > {BUDGET_LAST_PIXEL_TO_FINAL_BEAT}")
         if timing.boundary is None or timing.boundary > BUDGET_BOUNDARY:
             failures.append(f"{label}: final beat to pix_ready {timing.boundary} > {BUDGET_BOUNDARY}")
+    # pix_ready can rise before the final beat has left the FIFO, so the
+    # boundary is also measured as what a change adds to the gap between two
+    # tiles of the same size: tile 1 -> 2 applies a change, tile 2 -> 3 none.
+    gap_change = timings[1].first_pixel - timings[0].last_pixel
+    gap_same = timings[2].first_pixel - timings[1].last_pixel
+    change_cost = gap_change - gap_same
+    env.log.info(
+        f"cycles last pixel to next first pixel: {gap_change} with a change, {gap_same} without; "
+        f"the change costs {change_cost} (target <= {BUDGET_BOUNDARY})"
+    )
+    if change_cost > BUDGET_BOUNDARY:
+        failures.append(f"a configuration change costs {change_cost} cycles > {BUDGET_BOUNDARY}")
     assert not failures, "cycle budget missed: " + "; ".join(failures)
 
 
