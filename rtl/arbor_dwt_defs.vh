@@ -6,7 +6,7 @@
 /* verilator lint_off UNUSEDPARAM */
 
 // ---------------------------------------------------------------------------
-// Derived widths (doc/spec.rst, "Coefficient width")
+// Derived widths (the specification, section Coefficient width)
 // ---------------------------------------------------------------------------
 localparam integer LANES = 3;
 localparam integer LOG2_TILE = $clog2(MAX_TILE);
