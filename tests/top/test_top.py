@@ -33,6 +33,9 @@ DIRECTED_8 = [
     "test_counters_and_irq",
     "test_reset_in_load",
     "test_reset_in_passes",
+    "test_abort_on_load_done",
+    "test_abort_after_last_read",
+    "test_update_as_pending_consumed",
 ]
 
 DIRECTED_12 = [

@@ -4,10 +4,10 @@ bad input, commands, registers, interrupt and reset in operation.
 """
 
 import cocotb
-from cocotb.triggers import FallingEdge, RisingEdge
+from cocotb.triggers import FallingEdge, RisingEdge, Timer
 
 from cases import images, top_cases
-from model.dwt_model import TileConfig, is_legal, max_abs_coefficient
+from model.dwt_model import TileConfig, abort_marker, is_legal, max_abs_coefficient
 from tb.apb_regs import (
     CMD_ABORT,
     CMD_START,
@@ -19,6 +19,7 @@ from tb.apb_regs import (
     PHASE_DRAIN,
     PHASE_IDLE,
     PHASE_LOAD,
+    PHASE_MARK,
     PHASE_NAMES,
     PHASE_ROW,
     REG_ABORT_CNT,
@@ -51,6 +52,7 @@ from tb.env import (
     with_changes,
 )
 from tb.pixels import long_segment, short_segment, tile_segment
+from tb.scoreboard import normalize
 
 MAX_TILE = 64
 LEVELS_MAX = 3
@@ -1133,3 +1135,436 @@ async def test_reset_in_passes(dut):
     await env.finish()
     await env.check_sticky(STICKY_TILE_DONE, "after reset")
     await check_counts(env, 1, 0, "after reset")
+
+
+# ---------------------------------------------------------------------------
+# Commands on the cycle of an internal event
+# ---------------------------------------------------------------------------
+#
+# The end of a tile's load, its last read and the boundary consuming PENDING
+# cannot be seen at the ports. Each test below therefore sweeps the command's
+# access phase over cycles that surely contain the event, one tile per cycle
+# offset. The held last pixel of every swept tile is released on a cycle of
+# the same parity, because the read/write slot toggle runs free: with
+# coef_ready high every swept tile then has the timing of the reference tile.
+
+SWEEP_PIXEL_PARITY = 0
+
+
+async def settled_cycle(env):
+    """Wait for the next falling edge and return its cycle number, read once the
+    port monitor has counted that edge. An access queued or a pixel released
+    now counts from that edge."""
+    await FallingEdge(env.dut.clk)
+    await Timer(1, unit="ps")
+    return env.monitor.cycle
+
+
+async def run_at_cycles(env, now, actions):
+    """Call the actions of {cycle: [action, ...]} at their cycles; `now` is the
+    current settled cycle."""
+    remaining = sorted(actions.items())
+    assert not remaining or remaining[0][0] >= now, f"bench: action for cycle {remaining[0][0]} before {now}"
+    cycle = now
+    while remaining:
+        while remaining and remaining[0][0] == cycle:
+            for action in remaining.pop(0)[1]:
+                action()
+        if remaining:
+            cycle = await settled_cycle(env)
+            assert cycle <= remaining[0][0], f"bench: cycle {remaining[0][0]} passed without its action"
+
+
+async def place_held_pixel_and_writes(env, segment, write_groups):
+    """Release the held last pixel of `segment` on a cycle of the sweep parity and
+    queue each group of writes so that its first access phase falls `offset`
+    cycles after that pixel's transfer (write_groups: [(offset, [(register,
+    value), ...])], a group's writes back to back). Returns the pixel's cycle
+    and the access cycle of every write, checked from the port records."""
+    await segment.tail_waiting.wait()
+    await env.regs.wait_idle()
+    taken_before = len(env.monitor.pixels)
+    accesses_before = len(env.monitor.apb_accesses)
+    now = await settled_cycle(env)
+    # The master drives the setup phase after the next rising edge and the
+    # access phase after the one after it; a released pixel is presented
+    # after the next rising edge.
+    earliest = now + 1
+    for offset, _ in write_groups:
+        earliest = max(earliest, now + 2 - offset)
+    pixel_cycle = earliest + ((earliest - SWEEP_PIXEL_PARITY) % 2)
+    actions = {pixel_cycle - 1: [lambda: segment.release_tail(1)]}
+    for offset, writes in write_groups:
+        for register, value in writes:
+            actions.setdefault(pixel_cycle + offset - 2, []).append(
+                lambda register=register, value=value: env.regs.write_nowait(register, value)
+            )
+    await run_at_cycles(env, now, actions)
+    await env.regs.wait_idle()
+    await wait_until(env, lambda: len(env.monitor.pixels) > taken_before, 1000, "held pixel taken")
+    pixel = env.monitor.pixels[taken_before]
+    assert pixel.last and pixel.cycle == pixel_cycle, (
+        f"bench could not place the held last pixel: taken in cycle {pixel.cycle} (last {pixel.last}), "
+        f"wanted {pixel_cycle}"
+    )
+    accesses = env.monitor.apb_accesses[accesses_before:]
+    wanted = [(register, value) for _, writes in write_groups for register, value in writes]
+    got = [(access.addr, access.wdata) for access in accesses]
+    assert got == wanted, f"bench: APB accesses {accesses}, wanted writes {wanted}"
+    return pixel_cycle, [access.cycle for access in accesses]
+
+
+def final_beat_after(env, cycle):
+    """Cycle of the first beat with coef_last and no abort after `cycle`."""
+    for beat_cycle, beat in env.monitor.beats:
+        if beat_cycle > cycle and beat.last and not beat.abort:
+            return beat_cycle
+    raise AssertionError(f"no final beat after cycle {cycle}")
+
+
+class PhaseTrace:
+    """STATUS.PHASE in every cycle, as the sequencer drives it to the registers
+    (seq_phase, the specification, section Unit interfaces). A STATUS read over
+    APB takes two cycles and may miss a one-cycle phase; this sees each cycle."""
+
+    def __init__(self, env):
+        self.env = env
+        self.phases = {}
+        self._task = cocotb.start_soon(self._run())
+
+    async def _run(self):
+        while True:
+            cycle = await settled_cycle(self.env)
+            self.phases[cycle] = int(self.env.dut.seq_phase.value)
+
+    def runs(self, first, last):
+        """The phases of cycles first .. last, each run of equal phases once."""
+        runs = []
+        for cycle in range(first, last + 1):
+            phase = self.phases[cycle]
+            if not runs or runs[-1] != phase:
+                runs.append(phase)
+        return runs
+
+
+# The access phase of the ABORT write, in cycles after the transfer of the
+# tile's last pixel: the command pulses one cycle after it, and the load ends
+# when the ingest has written the last pixel's word.
+LOAD_DONE_SWEEP = range(0, 13)
+TAKEN_IN_LOAD = "LOAD"
+TAKEN_IN_PASSES = "passes"
+
+
+@cocotb.test()
+async def test_abort_on_load_done(dut):
+    """ABORT swept over the end of a tile's load, one tile per offset from the
+    last pixel to 12 cycles after it: either the ABORT is taken in LOAD (phases
+    LOAD, MARK; the marker is the tile's only beat) or the passes have begun
+    (LOAD, ROW, DRAIN, MARK; a prefix of the expected stream, then the marker).
+    Every offset counts one marker and sets ABORT_DONE, the good tile after it
+    is bit-exact, and the sweep shows both outcomes."""
+    cfg = TileConfig(16, 16, 2)
+    env = await start_env(dut, 2 * len(LOAD_DONE_SWEEP) * tile_cycles(cfg) + 20000)
+    trace = PhaseTrace(env)
+    await env.begin(cfg)
+    runs = []
+    segments = []
+    for offset in LOAD_DONE_SWEEP:
+        label = f"ABORT {offset} cycles after the last pixel"
+        pixels = image(env, "noise", cfg, seed=300 + offset)
+        swept = tile_segment(pixels, env.pix_w, label, hold_tail=1)
+        env.scoreboard.expect_aborted(env.expected(pixels, cfg), label)
+        kind = "ramp_d" if offset % 2 else "checker_4"
+        good = env.tile(image(env, kind, cfg, seed=320 + offset), cfg, f"after {label}")
+        segments += [swept, good]
+        runs.append((offset, swept, good))
+    env.source.start(segments)
+
+    outcomes = {}
+    for index, (offset, swept, good) in enumerate(runs):
+        pixel_cycle, (access_cycle,) = await place_held_pixel_and_writes(
+            env, swept, [(offset, [(REG_CMD, CMD_ABORT)])]
+        )
+        assert access_cycle - pixel_cycle == offset, (
+            f"bench: ABORT access in cycle {access_cycle}, last pixel in {pixel_cycle}, wanted offset {offset}"
+        )
+        await wait_closed(env, swept.label)
+        tile = next(tile for tile in env.scoreboard.tiles if tile.label == swept.label)
+        marker_cycle = next(cycle for cycle, beat in env.monitor.beats if cycle > pixel_cycle and beat.abort)
+        phases = trace.runs(pixel_cycle, marker_cycle)
+        assert PHASE_MARK in phases, f"{swept.label}: marker without MARK phase ({phases})"
+        to_mark = phases[: phases.index(PHASE_MARK) + 1]
+        names = ", ".join(PHASE_NAMES[phase] for phase in to_mark)
+        if to_mark == [PHASE_LOAD, PHASE_MARK]:
+            taken = TAKEN_IN_LOAD
+            assert tile.received == 1, (
+                f"{swept.label}: ABORT taken in LOAD, yet {tile.received - 1} beats before the marker"
+            )
+        elif to_mark == [PHASE_LOAD, PHASE_ROW, PHASE_DRAIN, PHASE_MARK]:
+            taken = TAKEN_IN_PASSES
+        else:
+            raise AssertionError(
+                f"{swept.label}: phases {names} from the last pixel to the marker; the tile FSM allows "
+                f"LOAD, MARK (ABORT in LOAD) or LOAD, ROW, DRAIN, MARK (ABORT in the row pass)"
+            )
+        outcomes[offset] = taken
+        env.log.info(
+            f"{swept.label}: taken in {taken} (phases {names}), {tile.received - 1} beats before the marker "
+            f"{marker_cycle - access_cycle} cycles after the access phase"
+        )
+        await wait_closed(env, good.label)
+        await env.check_sticky(STICKY_TILE_DONE | STICKY_ABORT_DONE, swept.label)
+        await check_counts(env, index + 1, index + 1, swept.label)
+    await env.finish()
+    summary = ", ".join(f"{offset}: {taken}" for offset, taken in outcomes.items())
+    env.log.info(f"ABORT offset after the last pixel -> taken in: {summary}")
+    assert TAKEN_IN_LOAD in outcomes.values() and TAKEN_IN_PASSES in outcomes.values(), (
+        f"the sweep did not cross the end of the load: {outcomes}"
+    )
+
+
+# The access phase of the ABORT write, in cycles from the transfer of the
+# reference tile's final beat.
+AFTER_LAST_READ_SWEEP = range(-30, 1)
+OUTCOME_PREFIX = "a prefix, then the marker"
+OUTCOME_WHOLE_AND_MARKER = "the whole tile, then the marker"
+OUTCOME_WHOLE = "the whole tile, no marker"
+# The order in which the outcomes follow one another as the ABORT comes later.
+OUTCOME_ORDER = (OUTCOME_PREFIX, OUTCOME_WHOLE_AND_MARKER, OUTCOME_WHOLE)
+# Cycles waited after a tile's final beat for a marker that may follow it.
+MARKER_SETTLE_CYCLES = 100
+
+
+class BeatCapture:
+    """Keeps the beats of a swept tile from the scoreboard while capturing: its
+    legal outcomes differ in how the stream ends, which the scoreboard's kinds
+    fix in advance. Other beats go to the scoreboard as before."""
+
+    def __init__(self, env):
+        self.forward = env.scoreboard.on_beat
+        listeners = env.monitor.beat_listeners
+        listeners[listeners.index(self.forward)] = self.on_beat
+        self.capturing = False
+        self.beats = []
+
+    def start(self):
+        self.capturing = True
+        self.beats = []
+
+    def stop(self):
+        self.capturing = False
+        return self.beats
+
+    def on_beat(self, beat, cycle):
+        if self.capturing:
+            self.beats.append((cycle, beat))
+        else:
+            self.forward(beat, cycle)
+
+
+def classify_aborted_stream(beats, expected, label):
+    """Outcome and prefix length of one swept tile's beats; fails on an illegal stream."""
+    got = [normalize(beat) for _, beat in beats]
+    want = [normalize(beat) for beat in expected]
+    marker = normalize(abort_marker())
+    with_marker = bool(got) and got[-1] == marker
+    body = got[:-1] if with_marker else got
+    for position, values in enumerate(body):
+        assert position < len(want), f"{label}: beat {position} beyond the {len(want)} of the tile"
+        assert values == want[position], (
+            f"{label}: beat {position} is not the expected one\n    expected {want[position]}\n    got      {values}"
+        )
+    if with_marker:
+        return (OUTCOME_WHOLE_AND_MARKER if len(body) == len(want) else OUTCOME_PREFIX), len(body)
+    assert len(body) == len(want), f"{label}: {len(body)} of {len(want)} beats and no marker"
+    return OUTCOME_WHOLE, len(body)
+
+
+@cocotb.test()
+async def test_abort_after_last_read(dut):
+    """ABORT swept over the last 30 cycles before the final beat of a tile leaves
+    (measured on a reference tile of the same timing, coef_ready high). Every
+    outcome is legal: a prefix then the marker, the whole tile with coef_last
+    then the marker (ABORT after the last read, before the final beat enters the
+    FIFO), or, once the final beat is in the FIFO, the whole tile and no marker;
+    the outcomes follow in that order, TILE_CNT and ABORT_CNT count each, and
+    the whole-tile-then-marker outcome occurs."""
+    cfg = TileConfig(16, 16, 2)
+    env = await start_env(dut, (2 * len(AFTER_LAST_READ_SWEEP) + 1) * tile_cycles(cfg) + 40000)
+    capture = BeatCapture(env)
+    await env.begin(cfg)
+
+    reference = env.tile(image(env, "noise", cfg, seed=400), cfg, "reference", hold_tail=1)
+    env.source.start([reference])
+    pixel_cycle, _ = await place_held_pixel_and_writes(env, reference, [])
+    await wait_closed(env, reference.label)
+    latency = final_beat_after(env, pixel_cycle) - pixel_cycle
+    env.log.info(f"reference: final beat {latency} cycles after the last pixel")
+    await env.check_sticky(STICKY_TILE_DONE, reference.label)
+    tiles, aborts = 1, 0
+
+    results = []
+    for index, offset in enumerate(AFTER_LAST_READ_SWEEP):
+        label = f"ABORT {offset:+d} cycles from the final beat"
+        pixels = image(env, "noise", cfg, seed=401 + index)
+        expected = env.expected(pixels, cfg)
+        swept = tile_segment(pixels, env.pix_w, label, hold_tail=1)
+        capture.start()
+        env.source.start([swept])
+        pixel_cycle, (access_cycle,) = await place_held_pixel_and_writes(
+            env, swept, [(latency + offset, [(REG_CMD, CMD_ABORT)])]
+        )
+        assert access_cycle - (pixel_cycle + latency) == offset, f"bench: ABORT access in cycle {access_cycle}"
+        await wait_until(
+            env, lambda: any(beat.last for _, beat in capture.beats), tile_cycles(cfg), f"end of '{label}'"
+        )
+        await env.cycles(MARKER_SETTLE_CYCLES)
+        beats = capture.stop()
+        outcome, prefix = classify_aborted_stream(beats, expected, label)
+        whole = outcome != OUTCOME_PREFIX
+        marker = outcome != OUTCOME_WHOLE
+        if whole:
+            final_cycle = next(cycle for cycle, beat in beats if beat.last and not beat.abort)
+            # The command pulses the cycle after its access phase: after a final
+            # beat that has left, no tile is in flight and ABORT has no effect.
+            assert access_cycle < final_cycle or outcome == OUTCOME_WHOLE, (
+                f"{label}: ABORT pulsed after the final beat transferred (cycle {final_cycle}), yet {outcome}"
+            )
+            timing = f", final beat in cycle {final_cycle - pixel_cycle - latency:+d} of the reference timing"
+        else:
+            timing = ""
+        env.log.info(f"{label}: {outcome}, {prefix} beats before the marker or the end{timing}")
+        results.append((offset, outcome, prefix))
+        tiles += int(whole)
+        aborts += int(marker)
+        sticky = (STICKY_TILE_DONE if whole else 0) | (STICKY_ABORT_DONE if marker else 0)
+        await env.check_sticky(sticky, f"{label}: {outcome}")
+        await check_counts(env, tiles, aborts, f"{label}: {outcome}")
+
+        good = env.tile(image(env, "ramp_d", cfg, seed=460 + index), cfg, f"after {label}")
+        env.source.start([good])
+        await wait_closed(env, good.label)
+        tiles += 1
+        await env.check_sticky(STICKY_TILE_DONE, good.label)
+    await env.finish()
+    await check_counts(env, tiles, aborts, "end of the sweep")
+
+    summary = "; ".join(f"{offset:+d}: {outcome} ({prefix})" for offset, outcome, prefix in results)
+    env.log.info(f"ABORT offset -> outcome (beats before the marker or the end): {summary}")
+    ranks = [OUTCOME_ORDER.index(outcome) for _, outcome, _ in results]
+    prefixes = [prefix for _, outcome, prefix in results if outcome == OUTCOME_PREFIX]
+    assert ranks == sorted(ranks) and prefixes == sorted(prefixes), (
+        f"a later ABORT gave an earlier outcome (the tiles have the same timing): {results}"
+    )
+    assert OUTCOME_WHOLE_AND_MARKER in [outcome for _, outcome, _ in results], (
+        f"no ABORT fell after the last read and before the final beat entered the FIFO: {results}"
+    )
+
+
+# The access phase of the sweeping UPDATE, in cycles from the transfer of the
+# reference tile's final beat.
+UPDATE_BOUNDARY_SWEEP = range(-20, 21)
+
+
+@cocotb.test()
+async def test_update_as_pending_consumed(dut):
+    """An UPDATE swept over a tile boundary, one tile per offset, with set A
+    already pending from earlier in the tile and the shadow rewritten to set B
+    just before the sweeping UPDATE. The next tile uses A or B; PENDING is
+    never lost: unless that boundary applied B, PENDING reads 1 after it and
+    the tile after uses B. Every tile is bit-exact with its set, and PENDING
+    after the boundary goes from 0 to 1 once as the UPDATE comes later."""
+    set_a = TileConfig(16, 16, 2)
+    set_b = TileConfig(16, 16, 1, rct=False)
+    # Only CFG differs, so that one write moves the shadow from A to B whole.
+    assert size_word(set_a) == size_word(set_b) and cfg_word(set_a) != cfg_word(set_b)
+    sweep = UPDATE_BOUNDARY_SWEEP
+    env = await start_env(dut, (2 * len(sweep) + 3) * tile_cycles(set_a) + 40000)
+    await env.begin(set_b)
+
+    def pixels_of(seed):
+        return image(env, "noise", set_b, seed=seed)
+
+    reference = env.tile(pixels_of(500), set_b, "reference", hold_tail=1)
+    plan = []
+    for index, offset in enumerate(sweep):
+        swept_pixels, next_pixels = pixels_of(501 + 2 * index), pixels_of(502 + 2 * index)
+        swept = tile_segment(swept_pixels, env.pix_w, f"UPDATE {offset:+d}: swept tile", hold_tail=1)
+        following = tile_segment(next_pixels, env.pix_w, f"UPDATE {offset:+d}: next tile")
+        plan.append((offset, swept, swept_pixels, following, next_pixels))
+    last_pixels = pixels_of(600)
+    last = tile_segment(last_pixels, env.pix_w, "tile after the sweep")
+    swept_and_next = [segment for _, swept, _, following, _ in plan for segment in (swept, following)]
+    env.source.start([reference, *swept_and_next, last])
+    env.expect_tile(plan[0][2], set_b, plan[0][1].label)
+
+    # Spacing of two queued writes (a rewrite of CFG with its own value).
+    await reference.tail_waiting.wait()
+    before = len(env.monitor.apb_accesses)
+    env.regs.write_nowait(REG_CFG, cfg_word(set_b))
+    env.regs.write_nowait(REG_CFG, cfg_word(set_b))
+    await env.regs.wait_idle()
+    first, second = env.monitor.apb_accesses[before : before + 2]
+    spacing = second.cycle - first.cycle
+    pixel_cycle, _ = await place_held_pixel_and_writes(env, reference, [])
+    await wait_closed(env, reference.label)
+    latency = final_beat_after(env, pixel_cycle) - pixel_cycle
+    env.log.info(f"reference: final beat {latency} cycles after the last pixel; writes {spacing} cycles apart")
+
+    observations = []
+    for index, (offset, swept, _, following, next_pixels) in enumerate(plan):
+        await swept.tail_waiting.wait()
+        status = await env.regs.read_status()
+        assert status.pending == 0, f"{swept.label}: PENDING set while the tile loads ({status})"
+        await env.check_active(set_b, f"{swept.label} loading")
+        await env.regs.write(REG_CFG, cfg_word(set_a))
+        await env.regs.cmd_update()
+        status = await env.regs.read_status()
+        assert status.pending == 1, f"{swept.label}: UPDATE of set A did not set PENDING ({status})"
+        pixel_cycle, (shadow_cycle, update_cycle) = await place_held_pixel_and_writes(
+            env, swept, [(latency + offset - spacing, [(REG_CFG, cfg_word(set_b)), (REG_CMD, CMD_UPDATE)])]
+        )
+        assert update_cycle - (pixel_cycle + latency) == offset and update_cycle - shadow_cycle == spacing, (
+            f"bench: shadow write in cycle {shadow_cycle}, UPDATE in {update_cycle}"
+        )
+        # After the boundary: the next tile has begun and the UPDATE is written.
+        await wait_pixels(env, len(env.monitor.pixels) + 1)
+        act_cfg = await env.regs.read_act_cfg()
+        act_size = await env.regs.read_act_size()
+        status = await env.regs.read_status()
+        active = (act_cfg.raw, act_size.raw)
+        if active == (cfg_word(set_a), size_word(set_a)):
+            next_set = set_a
+        elif active == (cfg_word(set_b), size_word(set_b)):
+            next_set = set_b
+        else:
+            raise AssertionError(f"{following.label}: active set {act_cfg}, {act_size} is neither A nor B")
+        env.expect_tile(next_pixels, next_set, following.label)
+        name = "A" if next_set == set_a else "B"
+        assert next_set == set_b or status.pending == 1, (
+            f"UPDATE {offset:+d}: PENDING lost: the boundary applied set A, but PENDING reads 0 after it, "
+            f"so the UPDATE of set B never applies"
+        )
+        # Unless PENDING is lost, the tile after the next one uses B.
+        if index + 1 < len(plan):
+            env.expect_tile(plan[index + 1][2], set_b, plan[index + 1][1].label)
+        else:
+            env.expect_tile(last_pixels, set_b, last.label)
+        await wait_closed(env, swept.label)
+        final_offset = update_cycle - final_beat_after(env, pixel_cycle)
+        env.log.info(
+            f"UPDATE {offset:+d} (access {final_offset:+d} cycles from the swept tile's final beat): "
+            f"next tile uses {name}, PENDING after the boundary {status.pending}"
+        )
+        observations.append((final_offset, name, status.pending))
+    await env.finish()
+    await env.check_sticky(STICKY_TILE_DONE, "UPDATE swept over the boundary")
+    await check_counts(env, 2 * len(plan) + 2, 0, "UPDATE swept over the boundary")
+
+    observations.sort()
+    pending = [value for _, _, value in observations]
+    uses_a = [int(name == "A") for _, name, _ in observations]
+    assert pending == sorted(pending) and uses_a == sorted(uses_a), (
+        f"a later UPDATE gave an earlier outcome (the tiles have the same timing): {observations}"
+    )
+    assert 0 in pending and 1 in pending, f"the sweep did not cross the consumption of PENDING: {observations}"

@@ -391,6 +391,59 @@ async def lift_extreme_values(dut):
     assert largest > extreme, "extreme patterns did not reach beyond the input magnitude"
 
 
+@unit_test(max_cycles=20_000)
+async def lift_closed_context_sample(dut):
+    """A sample without the first-of-line flag into a context whose line is
+    closed (never opened since reset, or past its last sample) produces no
+    output and leaves the other contexts' lines exact: column-pass order with
+    the closed context's slot taken by such samples, and all four contexts
+    closed between groups. A first-of-line sample then opens the context anew."""
+    rng = random.Random(109)
+    bench = LiftBench(dut, rng)
+    await bench.start()
+    stray_cycles = []
+
+    async def send_stray(context):
+        # The last-of-line flag is left random: outside a line it means nothing.
+        value = random_line_values(rng, bench.widths, 1)[0]
+        stray_cycles.append(bench.cycle)
+        await bench.step((context, False, bool(rng.randrange(2)), value))
+
+    # Never opened since reset: every context, in and out of order.
+    for context in (0, 1, 2, 3, 3, 2, 1, 0, 2, 0, 3, 1):
+        await send_stray(context)
+    lines = []
+    lengths = [4, 6, 8, 10, 16, 4, 12, 8, 6]
+    for group_index, length in enumerate(lengths):
+        # Context 3 first, never opened; then each context just after its line closed.
+        closed = CONTEXTS - 1 - group_index % CONTEXTS
+        group = {
+            context: Line(context, random_line_values(rng, bench.widths, length))
+            for context in range(CONTEXTS)
+            if context != closed
+        }
+        for index in range(length):
+            for context in range(CONTEXTS):
+                while rng.random() < 0.15:
+                    await bench.bubble()
+                if context == closed:
+                    await send_stray(context)
+                else:
+                    await bench.send_sample(group[context], index)
+        lines += group.values()
+        # Between groups every context is closed.
+        for context in rng.sample(range(CONTEXTS), CONTEXTS):
+            await send_stray(context)
+    # Every context reopened by a first-of-line sample after the strays.
+    final_group = make_column_groups(rng, bench.widths, [8])
+    await send_column_groups(bench, final_group, 0.0)
+    lines += final_group[0]
+    await bench.flush()
+    caused = [entry for entry in bench.observed if entry[0] - LIFT_LAT in stray_cycles]
+    assert not caused, f"output pairs {LIFT_LAT} cycles after samples outside a line: {caused[:5]}"
+    bench.check(lines)
+
+
 CASES = [
     "lift_worked_example",
     "lift_one_context_back_to_back",
@@ -401,6 +454,7 @@ CASES = [
     "lift_random_context_mix",
     "lift_restart_mid_line",
     "lift_extreme_values",
+    "lift_closed_context_sample",
 ]
 check_unique_suffixes(CASES)
 SOURCES = rtl_sources("arbor_dwt_lift.v", "chk/arbor_dwt_lift_chk.sv")
