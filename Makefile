@@ -3,7 +3,9 @@
 RTL_DIR := rtl
 DESIGN := $(addprefix $(RTL_DIR)/,$(shell grep -v '^\s*\#' $(RTL_DIR)/arbor_dwt.f))
 CHECKERS := $(addprefix $(RTL_DIR)/,$(shell grep -v '^\s*\#' $(RTL_DIR)/arbor_dwt_chk.f))
-HDL := $(DESIGN) $(CHECKERS) $(RTL_DIR)/arbor_dwt_defs.vh
+# Test-plan cover points: compiled into coverage builds only.
+COVER := $(RTL_DIR)/chk/arbor_dwt_cover.sv
+HDL := $(DESIGN) $(CHECKERS) $(COVER) $(RTL_DIR)/arbor_dwt_defs.vh
 TOP := arbor_dwt
 # Parameter sets checked by lint and elab: the default and the widest input.
 PIX_WIDTHS := 8 12
@@ -13,7 +15,7 @@ JOBS ?= $(shell nproc)
 PYTEST ?= python3 -m pytest
 export ARBOR_BUILD := $(abspath $(BUILD))
 
-.PHONY: all lint lint-verilator lint-slang lint-format elab test clean
+.PHONY: all lint lint-verilator lint-slang lint-format elab test coverage clean
 
 all: lint elab test
 
@@ -25,7 +27,7 @@ lint-verilator:
 	@for pix_w in $(PIX_WIDTHS); do \
 	  echo "verilator -Wall PIX_W=$$pix_w"; \
 	  verilator --lint-only -Wall --assert -I$(RTL_DIR) --top-module $(TOP) \
-	    -GPIX_W=$$pix_w $(DESIGN) $(CHECKERS) || exit 1; \
+	    -GPIX_W=$$pix_w $(DESIGN) $(CHECKERS) $(COVER) || exit 1; \
 	done
 
 # slang twice: the design alone as Verilog-2005, then with the SystemVerilog
@@ -37,7 +39,7 @@ lint-slang:
 	    $(DESIGN) || exit 1; \
 	  echo "slang design and checkers PIX_W=$$pix_w"; \
 	  slang -Werror -I $(RTL_DIR) --top $(TOP) -G PIX_W=$$pix_w \
-	    $(DESIGN) $(CHECKERS) || exit 1; \
+	    $(DESIGN) $(CHECKERS) $(COVER) || exit 1; \
 	done
 
 # verible checks one file per call in --verify mode.
@@ -67,6 +69,15 @@ elab:
 test:
 	@mkdir -p $(BUILD)
 	$(PYTEST) -n $(JOBS) -q -rfEX tests --junitxml=$(BUILD)/test-results.xml
+
+# Line and branch coverage of the RTL and the test-plan cover points, merged
+# over every unit and top-level run; fails below the requirements' 90 %, on
+# a cover point never hit, or on data that is missing or does not parse.
+COV_BUILD := $(abspath $(BUILD))/cov
+coverage:
+	rm -rf $(COV_BUILD)
+	ARBOR_BUILD=$(COV_BUILD) ARBOR_COVERAGE=1 $(PYTEST) -n $(JOBS) -q -rfEX tests/unit tests/top
+	ARBOR_BUILD=$(COV_BUILD) python3 tests/cover/report.py
 
 clean:
 	rm -rf $(BUILD)

@@ -780,7 +780,9 @@ of the tile are dropped. seq_ing_abort with no pixel of the tile accepted
 yet is ignored; with pixels accepted and the final one not yet, it takes
 the pixel of that cycle too and enters DISCARD (ending at once if that
 pixel had pix_last); after the final pixel but before ing_load_done it
-drops the tile's remaining writes. Each taken abort answers
+drops the tile's remaining writes. An ABORT in the very cycle of the
+tile's first pixel finds no pixel accepted yet: it is ignored and that
+pixel starts the tile. Each taken abort answers
 ing_abort_taken once, together with ing_discard_done when no pixel is
 left to drop; exactly one of ing_load_done, ing_short_err,
 ing_long_err and ing_abort_taken ends each started tile.
@@ -911,3 +913,45 @@ Each checker file in ``rtl/chk`` ends with the ``bind`` statement that
 attaches it to its unit, so a unit test compiles a unit with its own
 checker and the top-level build compiles them all (``rtl/arbor_dwt_chk.f``).
 Lint and simulation use them; the synthesized design does not contain them.
+
+Coverage
+========
+
+``make coverage`` rebuilds every unit and top-level model with Verilator's
+``--coverage-line --coverage-user`` (``ARBOR_COVERAGE=1``, separate build
+folders), runs the unit and top-level tests, merges each run's data with
+``verilator_coverage`` and runs ``tests/cover/report.py``. It counts the
+line points (statement blocks, case items) and branch points (if/else and
+``?:`` arms) of the design sources in ``rtl/arbor_dwt.f``; checkers and
+testbench are not counted. A point is covered when any run of any build
+reaches it in any instance.
+
+The target fails below 90 % of lines or of branches, when a cover property
+of ``rtl/chk/arbor_dwt_cover.sv`` is never hit, when a run leaves no data
+file, when a file does not parse, or when an exclusion matches nothing or
+an excluded point is hit. Exclusions, each with its reason, are in
+``tests/cover/exclusions.txt``.
+
+The cover points are the test plan:
+
+=========================== =================================================
+group                       cover points
+=========================== =================================================
+phases                      every PHASE reached; a column pass at LEVELS_MAX
+ABORT                       in LOAD, on and after the last pixel, in the
+                            cycle of ing_load_done, in ROW, COL, DRAIN,
+                            after the last read; ignored in IDLE, before the
+                            first pixel and in DISCARD
+errors                      SHORT, LONG, DISCARD ended, START while busy,
+                            unmapped and unaligned APB, reset in LOAD and in
+                            the passes
+configuration               size or level change at a boundary; rejected at a
+                            boundary and at START; ENABLE cleared; START with
+                            UPDATE; UPDATE as a boundary consumes PENDING;
+                            shadow write and UPDATE on the last pixel
+flow control                coef_ready low for 64 cycles or more with a beat
+                            waiting; FIFO full; a read waiting for credits
+tiles                       RCT, bypass, GRAY, signed; 8 x 8 at two levels;
+                            64 x 64 at LEVELS_MAX; non-square; 12-bit full
+                            scale at three levels
+=========================== =================================================

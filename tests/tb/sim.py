@@ -29,6 +29,15 @@ VERILATOR_ARGS = [
     "1ns/1ps",
 ]
 
+# Coverage mode (ARBOR_COVERAGE=1): line and branch points of the RTL and
+# the test plan's cover properties are compiled in, models are built in
+# folders of their own, and every run writes its data file into its run
+# folder. The cover properties bind to the top level only.
+COVERAGE = os.environ.get("ARBOR_COVERAGE") == "1"
+COVERAGE_ARGS = ["--coverage-line", "--coverage-user"]
+COVERAGE_FILE = "coverage.dat"
+COVER_POINTS = RTL / "chk" / "arbor_dwt_cover.sv"
+
 
 def read_filelist(name):
     """Paths of an rtl/*.f file list, one file per line, '#' comments."""
@@ -51,6 +60,11 @@ def build(name, toplevel, sources, parameters=None, extra_args=()):
     """Build (once) and return the build directory of one model."""
     parameters = dict(parameters or {})
     tag = "_".join(f"{key}{value}" for key, value in sorted(parameters.items()))
+    if COVERAGE:
+        tag = f"{tag}_cov" if tag else "cov"
+        extra_args = [*COVERAGE_ARGS, *extra_args]
+        if toplevel == "arbor_dwt" and COVER_POINTS not in [Path(path) for path in sources]:
+            sources = [*sources, COVER_POINTS]
     build_dir = BUILD / (f"{name}_{tag}" if tag else name)
     build_dir.mkdir(parents=True, exist_ok=True)
     # The stamp records what the model was built from, so an edited source
@@ -91,6 +105,10 @@ def run(build_dir, toplevel, test_module, testcase, seed=1, plusargs=(), extra_e
     results = test_dir / "results.xml"
     if results.exists():
         results.unlink()
+    coverage_data = test_dir / COVERAGE_FILE
+    if COVERAGE:
+        coverage_data.unlink(missing_ok=True)
+        plusargs = [*plusargs, f"+verilator+coverage+file+{coverage_data}"]
     env = {"PYTHONPATH": os.pathsep.join([str(REPO / "tests"), os.environ.get("PYTHONPATH", "")])}
     env.update(extra_env or {})
     runner = get_runner("verilator")
@@ -123,3 +141,5 @@ def run(build_dir, toplevel, test_module, testcase, seed=1, plusargs=(), extra_e
             raise AssertionError(f"{testcase} was skipped: a check that cannot run fails")
     if ran == 0:
         raise AssertionError(f"{testcase}: no testcase ran (see {test_dir}/sim.log)")
+    if COVERAGE and not coverage_data.exists():
+        raise AssertionError(f"{testcase}: simulator wrote no coverage data (see {test_dir}/sim.log)")
