@@ -37,7 +37,8 @@ valid/ready port. Quantization and tier-1/tier-2 coding stay in software.
 
 One clock (``clk``, 400 MHz target) drives everything, APB included. One
 active-low asynchronous reset (``rst_n``) returns every control register to
-its reset value; datapath registers and the tile memory are not reset, and
+its reset value; the SoC's reset synchronizer asserts it at any time and
+releases it synchronously to ``clk``; datapath registers and the tile memory are not reset, and
 no unreset value reaches a valid output or a control decision. There is no
 clock-domain crossing in the block.
 
@@ -245,11 +246,11 @@ UPDATE
 
 ABORT
   Drops the tile in flight and sends an abort marker. A tile is in flight
-  from its first accepted pixel until its final beat enters the output
-  FIFO. ABORT with no tile in flight (IDLE, BOUND, LOAD before the first
+  from its first accepted pixel until the sequencer hands its final beat to
+  the output unit. ABORT with no tile in flight (IDLE, BOUND, LOAD before the first
   pixel, DISCARD, MARK) has no effect. An ABORT after the last read of a
-  tile but before its final beat enters the FIFO lets the whole tile out,
-  coef_last included, and still sends a marker.
+  tile but before its final beat is handed to the output unit lets the
+  whole tile out, coef_last included, and still sends a marker.
 
 ENABLE cleared by an UPDATE stops the block after the current tile: the
 boundary applies the set and the block goes IDLE until START.
@@ -820,7 +821,8 @@ seq_lift_valid      out 1           sample valid, to all three engines
 seq_lift_ctx        out 2           context
 seq_lift_first      out 1           first sample of a line
 seq_lift_last       out 1           last sample of a line
-seq_lift_data       out 3 x COEF_W  sample per lane (from the read register)
+seq_lift_data       out 3 x COEF_W  *comb* sample per lane: a half of the read
+                                    register, selected by a flop
 lift_lo, lift_hi    in  3 x COEF_W  engine outputs, lane i at
                                     ``[i*COEF_W +: COEF_W]``
 seq_beat_lo_valid   out 1           *comb* lift_lo of this cycle is a beat
@@ -881,9 +883,11 @@ arbor_dwt_sram_sp
 
 Parameters ADDR_W, DATA_W. Ports ``clk``, ``mem_ce``, ``mem_we``,
 ``mem_addr``, ``mem_wdata``, ``mem_rdata``. On a rising edge with mem_ce:
-write when mem_we, else read; mem_rdata changes only on a read, one cycle
-after the address. The simulation model is behavioral; the layout build
-maps it to the ASAP7 fakeram7_2048x39 macro.
+write when mem_we, else read. mem_rdata is valid in the cycle after a read
+and is used only then (the macro's output also changes on writes and is
+undefined after an idle cycle). The simulation model is behavioral; the
+layout build (``ARBOR_DWT_ASAP7``) maps it to the ASAP7 fakeram7_2048x39
+macro and fails to build for a shape the macro cannot hold.
 
 Checkers
 ========
