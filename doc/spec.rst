@@ -203,8 +203,11 @@ code  phase    meaning
 ===== ======== ================================================
 
 STICKY bits are set by events and cleared by writing 1; a set on the same
-cycle as a clear wins. ``irq`` is high while ``STICKY & IRQ_EN`` is not
-zero; it is a flop output.
+cycle as a clear wins. An event input pulse sets its bit at the rising edge
+that ends the pulse, and a clear takes effect at the edge of the write's
+access phase. ``irq`` is a flop loaded with the next value of
+``STICKY & IRQ_EN``, so it is high in exactly the cycles in which
+``STICKY & IRQ_EN`` is not zero.
 
 ========== ==================================================================
 bit        set when
@@ -225,8 +228,8 @@ Configuration
 Commands
 --------
 
-A CMD write pulses the commands whose bits are 1, one cycle after the
-access phase. START, UPDATE and ABORT may be written together; START is
+A CMD write pulses the commands whose bits are 1, in the cycle after the
+access phase; PENDING rises in that same cycle. START, UPDATE and ABORT may be written together; START is
 then taken first.
 
 START

@@ -6,9 +6,11 @@ parallel pytest workers share it; each run is one simulator process.
 
 import hashlib
 import os
+import subprocess
 import xml.etree.ElementTree as ET
 from pathlib import Path
 
+import cocotb
 from cocotb_tools.runner import get_runner
 from filelock import FileLock
 
@@ -37,6 +39,12 @@ COVERAGE = os.environ.get("ARBOR_COVERAGE") == "1"
 COVERAGE_ARGS = ["--coverage-line", "--coverage-user"]
 COVERAGE_FILE = "coverage.dat"
 COVER_POINTS = RTL / "chk" / "arbor_dwt_cover.sv"
+
+
+# A tool upgrade rebuilds every model too.
+TOOL_VERSIONS = " ".join(
+    [subprocess.run(["verilator", "--version"], capture_output=True, text=True, check=True).stdout.strip(), cocotb.__version__]
+)
 
 
 def read_filelist(name):
@@ -76,6 +84,7 @@ def build(name, toplevel, sources, parameters=None, extra_args=()):
     for path in sorted(RTL.glob("*.vh")):
         digest.update(path.read_bytes())
     digest.update(repr((toplevel, sorted(parameters.items()), VERILATOR_ARGS, list(extra_args))).encode())
+    digest.update(TOOL_VERSIONS.encode())
     with FileLock(str(build_dir) + ".lock"):
         stamp = build_dir / "built.stamp"
         if not stamp.exists() or stamp.read_text() != digest.hexdigest():
