@@ -911,7 +911,8 @@ arbor_dwt_ingest_chk pixel handshake; no write while idle; one end event
 arbor_dwt_seq_chk    FSM in a legal state; credits never above the FIFO
                      depth; marker never with a beat; reads and writes in
                      their slots
-arbor_dwt_out_chk    FIFO never written when full; coefficient handshake
+arbor_dwt_out_chk    FIFO never written when full; coefficient handshake;
+                     beats leave in order with their data (reference queue)
 arbor_dwt_mem_chk    one owner drives the memory port; engine outputs agree
                      with the sequencer's tags
 ==================== =======================================================

@@ -42,6 +42,26 @@ module arbor_dwt_out (
   localparam integer DATA_W = LANES * COEF_W;
   localparam integer BEAT_W = DATA_W + LANES + LEVEL_W + 2 + 2 * POS_W + 2;
   localparam integer PTR_W = $clog2(OUT_FIFO_DEPTH);
+  // Field positions in the beat word.
+  localparam integer BEAT_ABORT_BIT = 0;
+  localparam integer BEAT_LAST_BIT = 1;
+  localparam integer BEAT_COL_LSB = 2;
+  localparam integer BEAT_ROW_LSB = BEAT_COL_LSB + POS_W;
+  localparam integer BEAT_BAND_LSB = BEAT_ROW_LSB + POS_W;
+  localparam integer BEAT_LEVEL_LSB = BEAT_BAND_LSB + 2;
+  localparam integer BEAT_LANES_LSB = BEAT_LEVEL_LSB + LEVEL_W;
+  localparam integer BEAT_DATA_LSB = BEAT_LANES_LSB + LANES;
+
+  // FIFO occupancy events, {beats written, beat read}, and the count change
+  // of each (two's complement, so that the update is a single adder).
+  localparam [2:0] WRITE_TWO_NO_READ = 3'b100;
+  localparam [2:0] WRITE_ONE_NO_READ = 3'b010;
+  localparam [2:0] WRITE_TWO_AND_READ = 3'b101;
+  localparam [2:0] READ_ONLY = 3'b001;
+  localparam [OUT_CREDIT_W-1:0] COUNT_STEP_NONE = 0;
+  localparam [OUT_CREDIT_W-1:0] COUNT_STEP_UP_ONE = 1;
+  localparam [OUT_CREDIT_W-1:0] COUNT_STEP_UP_TWO = 2;
+  localparam [OUT_CREDIT_W-1:0] COUNT_STEP_DOWN_ONE = {OUT_CREDIT_W{1'b1}};
 
   input wire clk;
   input wire rst_n;
@@ -80,8 +100,8 @@ module arbor_dwt_out (
   // slot takes the hi beat when both come in the same cycle. Beats in this
   // stage already hold a credit, so the extra cycle cannot overflow the FIFO.
   // ---------------------------------------------------------------------------
-  reg [DATA_W-1:0] out_lo_masked_d;
-  reg [DATA_W-1:0] out_hi_masked_d;
+  reg [DATA_W-1:0] out_lo_masked;
+  reg [DATA_W-1:0] out_hi_masked;
   reg [BEAT_W-1:0] out_first_beat_d;
   wire [BEAT_W-1:0] out_second_beat_d;
   wire out_first_valid_d;
@@ -89,12 +109,12 @@ module arbor_dwt_out (
 
   // A lane outside the tile's lane mask is sent as zero.
   always @(*) begin
-    out_lo_masked_d = {DATA_W{1'b0}};
-    out_hi_masked_d = {DATA_W{1'b0}};
+    out_lo_masked = {DATA_W{1'b0}};
+    out_hi_masked = {DATA_W{1'b0}};
     for (lane = 0; lane < LANES; lane = lane + 1) begin
       if (seq_beat_lanes[lane]) begin
-        out_lo_masked_d[lane*COEF_W+:COEF_W] = lift_lo[lane*COEF_W+:COEF_W];
-        out_hi_masked_d[lane*COEF_W+:COEF_W] = lift_hi[lane*COEF_W+:COEF_W];
+        out_lo_masked[lane*COEF_W+:COEF_W] = lift_lo[lane*COEF_W+:COEF_W];
+        out_hi_masked[lane*COEF_W+:COEF_W] = lift_hi[lane*COEF_W+:COEF_W];
       end
     end
   end
@@ -102,7 +122,7 @@ module arbor_dwt_out (
   always @(*) begin
     if (seq_beat_lo_valid) begin
       out_first_beat_d = {
-        out_lo_masked_d,
+        out_lo_masked,
         seq_beat_lanes,
         seq_beat_level,
         seq_beat_band_lo,
@@ -113,7 +133,7 @@ module arbor_dwt_out (
       };
     end else if (seq_beat_hi_valid) begin
       out_first_beat_d = {
-        out_hi_masked_d,
+        out_hi_masked,
         seq_beat_lanes,
         seq_beat_level,
         seq_beat_band_hi,
@@ -129,7 +149,7 @@ module arbor_dwt_out (
   end
 
   assign out_second_beat_d = {
-    out_hi_masked_d,
+    out_hi_masked,
     seq_beat_lanes,
     seq_beat_level,
     seq_beat_band_hi,
@@ -174,37 +194,43 @@ module arbor_dwt_out (
   reg [OUT_CREDIT_W-1:0] out_count_q;
   reg out_valid_q;
 
-  wire [PTR_W-1:0] out_wr_ptr_next;
+  wire [PTR_W-1:0] out_second_slot_ptr;
   wire [1:0] out_write_count;
   wire out_read;
+  wire [2:0] out_count_event;
   reg [OUT_CREDIT_W-1:0] out_count_step;
+  wire out_valid_d;
+  wire [BEAT_W-1:0] out_head;
 
-  assign out_wr_ptr_next = out_wr_ptr_q + 1'b1;
+  assign out_second_slot_ptr = out_wr_ptr_q + 1'b1;
   assign out_write_count = {1'b0, out_first_valid_s0} + {1'b0, out_second_valid_s0};
   assign out_read = out_valid_q & coef_ready;
+  assign out_count_event = {out_write_count, out_read};
 
   always @(posedge clk) begin
     if (out_first_valid_s0) begin
       out_fifo_q[out_wr_ptr_q] <= out_first_beat_s0;
     end
     if (out_second_valid_s0) begin
-      out_fifo_q[out_wr_ptr_next] <= out_second_beat_s0;
+      out_fifo_q[out_second_slot_ptr] <= out_second_beat_s0;
     end
   end
 
-  // Occupancy change as a small constant, so that the count update is a
-  // single adder.
+  // One write with one read, and no access at all, leave the count as it is.
   always @(*) begin
-    case ({
-      out_write_count, out_read
-    })
-      3'b100:  out_count_step = 2;
-      3'b010:  out_count_step = 1;
-      3'b101:  out_count_step = 1;
-      3'b001:  out_count_step = {OUT_CREDIT_W{1'b1}};
-      default: out_count_step = 0;
+    case (out_count_event)
+      WRITE_TWO_NO_READ:  out_count_step = COUNT_STEP_UP_TWO;
+      WRITE_ONE_NO_READ:  out_count_step = COUNT_STEP_UP_ONE;
+      WRITE_TWO_AND_READ: out_count_step = COUNT_STEP_UP_ONE;
+      READ_ONLY:          out_count_step = COUNT_STEP_DOWN_ONE;
+      default:            out_count_step = COUNT_STEP_NONE;
     endcase
   end
+
+  // Not empty next cycle: a write now, two or more entries, or one entry that
+  // is not read now.
+  assign out_valid_d = (out_write_count != 2'd0) | (out_count_q[OUT_CREDIT_W-1:1] != 0)
+      | (out_count_q[0] & ~out_read);
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -215,17 +241,21 @@ module arbor_dwt_out (
     end else begin
       out_wr_ptr_q <= out_wr_ptr_q + {{(PTR_W - 2) {1'b0}}, out_write_count};
       out_rd_ptr_q <= out_rd_ptr_q + {{(PTR_W - 1) {1'b0}}, out_read};
-      out_count_q <= out_count_q + out_count_step;
-      // Not empty next cycle: a write now, two or more entries, or one entry
-      // that is not read now.
-      out_valid_q  <= (out_write_count != 2'd0) | (out_count_q[OUT_CREDIT_W-1:1] != 0)
-          | (out_count_q[0] & ~out_read);
+      out_count_q  <= out_count_q + out_count_step;
+      out_valid_q  <= out_valid_d;
     end
   end
 
+  assign out_head   = out_fifo_q[out_rd_ptr_q];
   assign coef_valid = out_valid_q;
-  assign {coef_data, coef_lanes, coef_level, coef_band, coef_row, coef_col, coef_last, coef_abort} =
-      out_fifo_q[out_rd_ptr_q];
+  assign coef_data  = out_head[BEAT_DATA_LSB+:DATA_W];
+  assign coef_lanes = out_head[BEAT_LANES_LSB+:LANES];
+  assign coef_level = out_head[BEAT_LEVEL_LSB+:LEVEL_W];
+  assign coef_band  = out_head[BEAT_BAND_LSB+:2];
+  assign coef_row   = out_head[BEAT_ROW_LSB+:POS_W];
+  assign coef_col   = out_head[BEAT_COL_LSB+:POS_W];
+  assign coef_last  = out_head[BEAT_LAST_BIT];
+  assign coef_abort = out_head[BEAT_ABORT_BIT];
 
   // ---------------------------------------------------------------------------
   // Transfer events, registered: each pulse is high in the cycle after the

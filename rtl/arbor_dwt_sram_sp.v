@@ -1,7 +1,8 @@
 // arbor-dwt tile memory: single-port RAM wrapper, one access per clock, no
 // write mask. Behavioral model by default; with ARBOR_DWT_ASAP7 defined, a
 // 2048-word memory of at most 39 bits maps to the ASAP7 fakeram7_2048x39
-// macro, data zero-padded to the macro width.
+// macro, data zero-padded to the macro width, and any other shape is a build
+// error.
 
 module arbor_dwt_sram_sp (
     clk,
@@ -22,17 +23,17 @@ module arbor_dwt_sram_sp (
   output wire [DATA_W-1:0] mem_rdata;
 
   localparam integer DEPTH = 1 << ADDR_W;
-`ifdef ARBOR_DWT_ASAP7
   localparam integer MACRO_ADDR_W = 11;
   localparam integer MACRO_DATA_W = 39;
-  localparam USE_MACRO = (ADDR_W == MACRO_ADDR_W) && (DATA_W <= MACRO_DATA_W);
+  localparam SHAPE_FITS_MACRO = (ADDR_W == MACRO_ADDR_W) && (DATA_W <= MACRO_DATA_W);
+`ifdef ARBOR_DWT_ASAP7
+  localparam MAP_TO_MACRO = 1;
 `else
-  localparam USE_MACRO = 0;
+  localparam MAP_TO_MACRO = 0;
 `endif
 
   generate
-    if (USE_MACRO) begin : g_macro
-`ifdef ARBOR_DWT_ASAP7
+    if (MAP_TO_MACRO && SHAPE_FITS_MACRO) begin : g_macro
       wire [MACRO_DATA_W-1:0] sram_macro_wdata;
       // The padding bits read back as written (zero) and are not used.
       /* verilator lint_off UNUSEDSIGNAL */
@@ -54,12 +55,20 @@ module arbor_dwt_sram_sp (
       );
 
       assign mem_rdata = sram_macro_rdata[DATA_W-1:0];
-`endif
+    end else if (MAP_TO_MACRO) begin : g_no_macro
+      // The layout build has no macro of this depth and width, and a
+      // behavioral array here would be synthesized as DEPTH x DATA_W flops
+      // without a warning. Elaboration stops instead: this module is
+      // deliberately not defined anywhere.
+      arbor_dwt_sram_sp_no_macro_for_this_shape u_no_macro (.clk(clk));
     end else begin : g_model
       reg [DATA_W-1:0] sram_array[0:DEPTH-1];
       reg [DATA_W-1:0] sram_rdata_q;
 
-      // Read data changes only on a read; a write leaves it as it was.
+      // This model changes read data only on a read. The macro also changes
+      // rd_out on a write and leaves it undefined after a cycle with chip
+      // enable low, so the design uses mem_rdata only in the cycle after a
+      // read.
       always @(posedge clk) begin
         if (mem_ce) begin
           if (mem_we) begin

@@ -1,13 +1,23 @@
 // arbor-dwt output unit checker: FIFO never written beyond its depth, abort
-// marker never with a beat, coefficient handshake, beat format on the stream
-// and the transfer events returned to the sequencer and the registers.
-
+// marker never with a beat at the unit's inputs, every beat leaving in the
+// order and with the data it entered (against a reference queue),
+// coefficient handshake, beat format on the stream and the transfer events
+// returned to the sequencer and the registers.
 module arbor_dwt_out_chk (
     clk,
     rst_n,
     seq_beat_lo_valid,
     seq_beat_hi_valid,
+    seq_beat_band_lo,
+    seq_beat_band_hi,
+    seq_beat_level,
+    seq_beat_row,
+    seq_beat_col,
+    seq_beat_last,
+    seq_beat_lanes,
     seq_mark,
+    lift_lo,
+    lift_hi,
     coef_valid,
     coef_ready,
     coef_data,
@@ -36,7 +46,16 @@ module arbor_dwt_out_chk (
   input wire rst_n;
   input wire seq_beat_lo_valid;
   input wire seq_beat_hi_valid;
+  input wire [1:0] seq_beat_band_lo;
+  input wire [1:0] seq_beat_band_hi;
+  input wire [LEVEL_W-1:0] seq_beat_level;
+  input wire [POS_W-1:0] seq_beat_row;
+  input wire [POS_W-1:0] seq_beat_col;
+  input wire seq_beat_last;
+  input wire [LANES-1:0] seq_beat_lanes;
   input wire seq_mark;
+  input wire [DATA_W-1:0] lift_lo;
+  input wire [DATA_W-1:0] lift_hi;
   input wire coef_valid;
   input wire coef_ready;
   input wire [DATA_W-1:0] coef_data;
@@ -73,10 +92,126 @@ module arbor_dwt_out_chk (
   assert property (@(posedge clk) disable iff (!rst_n) coef_valid == (out_count_q != 0))
   else $error("coef_valid disagrees with the FIFO occupancy");
 
-  a_mark_alone :
+  // Input contract of this unit: a marker comes alone. The sequencer checker
+  // asserts the same at its outputs in the full design; this one also holds
+  // a unit-level bench to it, and the reference queue below relies on it.
+  a_input_mark_alone :
   assert property (@(posedge clk) disable iff (!rst_n)
       seq_mark |-> !(seq_beat_lo_valid || seq_beat_hi_valid))
-  else $error("abort marker written in the same cycle as a beat");
+  else $error("abort marker at the output unit's input in the same cycle as a beat");
+
+  // ---------------------------------------------------------------------------
+  // Reference queue: every beat the unit takes, formatted from its input ports
+  // as the specification describes the stream (lane mask applied, the lo beat
+  // before the hi beat of the same cycle, a marker alone), queued with its own
+  // pointers. The stream must offer exactly these beats, in this order. The
+  // queue holds the unit's input stage and its FIFO, so twice the FIFO depth
+  // leaves room to spare.
+  // ---------------------------------------------------------------------------
+  localparam integer REF_DEPTH = 2 * OUT_FIFO_DEPTH;
+  localparam integer REF_PTR_W = $clog2(REF_DEPTH);
+  localparam integer REF_COUNT_W = REF_PTR_W + 1;
+  localparam logic [REF_COUNT_W-1:0] REF_DEPTH_BEATS = REF_DEPTH[REF_COUNT_W-1:0];
+
+  logic [DATA_W-1:0] ref_lo_data;
+  logic [DATA_W-1:0] ref_hi_data;
+  always_comb begin
+    for (int lane_index = 0; lane_index < LANES; lane_index++) begin
+      ref_lo_data[lane_index*COEF_W+:COEF_W] =
+          seq_beat_lanes[lane_index] ? lift_lo[lane_index*COEF_W+:COEF_W] : '0;
+      ref_hi_data[lane_index*COEF_W+:COEF_W] =
+          seq_beat_lanes[lane_index] ? lift_hi[lane_index*COEF_W+:COEF_W] : '0;
+    end
+  end
+
+  // Beat word {data, lanes, level, band, row, col, last, abort}; only the hi
+  // beat can be the final beat of a tile.
+  wire [BEAT_W-1:0] ref_lo_beat = {
+    ref_lo_data,
+    seq_beat_lanes,
+    seq_beat_level,
+    seq_beat_band_lo,
+    seq_beat_row,
+    seq_beat_col,
+    1'b0,
+    1'b0
+  };
+  wire [BEAT_W-1:0] ref_hi_beat = {
+    ref_hi_data,
+    seq_beat_lanes,
+    seq_beat_level,
+    seq_beat_band_hi,
+    seq_beat_row,
+    seq_beat_col,
+    seq_beat_last,
+    1'b0
+  };
+  wire [BEAT_W-1:0] ref_marker = {{(BEAT_W - 2) {1'b0}}, 1'b1, 1'b1};
+  wire ref_push_marker = seq_mark && !seq_beat_lo_valid && !seq_beat_hi_valid;
+  wire [1:0] ref_push_count = 2'(seq_beat_lo_valid) + 2'(seq_beat_hi_valid) + 2'(ref_push_marker);
+
+  logic [BEAT_W-1:0] ref_queue[REF_DEPTH];
+  logic [REF_PTR_W-1:0] ref_wr_ptr_q;
+  logic [REF_PTR_W-1:0] ref_rd_ptr_q;
+  logic [REF_COUNT_W-1:0] ref_count_q;
+  logic [1:0] ref_pushed_q;
+  // The hi beat goes after the lo beat of the same cycle.
+  wire [REF_PTR_W-1:0] ref_hi_ptr = ref_wr_ptr_q + REF_PTR_W'(seq_beat_lo_valid);
+
+  always_ff @(posedge clk) begin
+    if (seq_beat_lo_valid) begin
+      ref_queue[ref_wr_ptr_q] <= ref_lo_beat;
+    end
+    if (seq_beat_hi_valid) begin
+      ref_queue[ref_hi_ptr] <= ref_hi_beat;
+    end
+    if (ref_push_marker) begin
+      ref_queue[ref_wr_ptr_q] <= ref_marker;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ref_wr_ptr_q <= '0;
+      ref_rd_ptr_q <= '0;
+      ref_count_q  <= '0;
+      ref_pushed_q <= '0;
+    end else begin
+      ref_wr_ptr_q <= ref_wr_ptr_q + REF_PTR_W'(ref_push_count);
+      ref_rd_ptr_q <= ref_rd_ptr_q + REF_PTR_W'(coef_transfer);
+      ref_count_q  <= ref_count_q + REF_COUNT_W'(ref_push_count) - REF_COUNT_W'(coef_transfer);
+      ref_pushed_q <= ref_push_count;
+    end
+  end
+
+  wire [BEAT_W-1:0] ref_head = ref_queue[ref_rd_ptr_q];
+  wire [BEAT_W-1:0] coef_beat = {
+    coef_data, coef_lanes, coef_level, coef_band, coef_row, coef_col, coef_last, coef_abort
+  };
+
+  a_reference_no_overflow :
+  assert property (@(posedge clk) disable iff (!rst_n) ref_count_q <= REF_DEPTH_BEATS)
+  else $error("reference queue overflow: more than %0d beats inside the output unit", REF_DEPTH);
+
+  // Checked whenever a beat is offered, so every transferred beat is covered
+  // and a wrong beat is reported in the first cycle it shows.
+  a_beat_matches_reference :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      coef_valid |-> (ref_count_q != 0 && coef_beat == ref_head))
+  else
+    $error(
+        "beat %h offered, the reference queue expects %h (%0d queued)",
+        coef_beat,
+        ref_head,
+        ref_count_q
+    );
+
+  // Beats taken before the last rising edge have passed the input stage and
+  // must be on offer: none is lost or held back.
+  a_no_beat_held_back :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (ref_count_q > REF_COUNT_W'(ref_pushed_q)) |-> coef_valid)
+  else $error("%0d beats taken by the output unit, but none offered", ref_count_q);
 
   arbor_dwt_hs_chk #(
       .PAYLOAD_W(BEAT_W)
@@ -85,9 +220,7 @@ module arbor_dwt_out_chk (
       .rst_n(rst_n),
       .valid(coef_valid),
       .ready(coef_ready),
-      .payload({
-        coef_data, coef_lanes, coef_level, coef_band, coef_row, coef_col, coef_last, coef_abort
-      })
+      .payload(coef_beat)
   );
 
   a_lanes_zero_on_marker :
@@ -147,7 +280,16 @@ bind arbor_dwt_out arbor_dwt_out_chk #(
     .rst_n(rst_n),
     .seq_beat_lo_valid(seq_beat_lo_valid),
     .seq_beat_hi_valid(seq_beat_hi_valid),
+    .seq_beat_band_lo(seq_beat_band_lo),
+    .seq_beat_band_hi(seq_beat_band_hi),
+    .seq_beat_level(seq_beat_level),
+    .seq_beat_row(seq_beat_row),
+    .seq_beat_col(seq_beat_col),
+    .seq_beat_last(seq_beat_last),
+    .seq_beat_lanes(seq_beat_lanes),
     .seq_mark(seq_mark),
+    .lift_lo(lift_lo),
+    .lift_hi(lift_hi),
     .coef_valid(coef_valid),
     .coef_ready(coef_ready),
     .coef_data(coef_data),
