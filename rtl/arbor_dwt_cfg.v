@@ -146,9 +146,12 @@ module arbor_dwt_cfg (
   // (min(W, H) >> L) >= 2 is log2 W > L and log2 H > L.
   // ---------------------------------------------------------------------------
   // LEVEL_W never exceeds LOG2W_W, because LEVELS_MAX < log2 MAX_TILE.
-  wire [LOG2W_W:0] cfg_levels_ext_s0 = {{(LOG2W_W - LEVEL_W + 1) {1'b0}}, cfg_levels_s0};
-  wire cfg_legal_s0 = cfg_fields_ok_s0 & ({1'b0, cfg_log2w_s0} > cfg_levels_ext_s0)
-      & ({1'b0, cfg_log2h_s0} > cfg_levels_ext_s0);
+  wire [LOG2W_W:0] cfg_levels_ext = {{(LOG2W_W - LEVEL_W + 1) {1'b0}}, cfg_levels_s0};
+  // The width and the height compares are two small magnitude compares side
+  // by side, both fed from s0 flops and ANDed at the end: parallel, not
+  // chained, so the stage still holds one compare deep.
+  wire cfg_legal = cfg_fields_ok_s0 & ({1'b0, cfg_log2w_s0} > cfg_levels_ext)
+      & ({1'b0, cfg_log2h_s0} > cfg_levels_ext);
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -163,8 +166,8 @@ module arbor_dwt_cfg (
       cfg_act_log2h <= RST_LOG2;
     end else begin
       cfg_done   <= cfg_req_s0;
-      cfg_reject <= cfg_req_s0 & ~cfg_legal_s0;
-      if (cfg_req_s0 && cfg_legal_s0) begin
+      cfg_reject <= cfg_req_s0 & ~cfg_legal;
+      if (cfg_req_s0 && cfg_legal) begin
         cfg_act_enable <= cfg_enable_s0;
         cfg_act_signed <= cfg_signed_s0;
         cfg_act_rct <= cfg_rct_s0;

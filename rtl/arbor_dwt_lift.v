@@ -134,8 +134,12 @@ module arbor_dwt_lift (
         lift_first_pair_q[seq_lift_ctx] <= 1'b1;
       end else if (lift_in_open) begin
         lift_odd_next_q[seq_lift_ctx] <= !lift_in_odd;
-        if (!lift_in_odd) lift_first_pair_q[seq_lift_ctx] <= 1'b0;
-        if (seq_lift_last) lift_open_q[seq_lift_ctx] <= 1'b0;
+        if (!lift_in_odd) begin
+          lift_first_pair_q[seq_lift_ctx] <= 1'b0;
+        end
+        if (seq_lift_last) begin
+          lift_open_q[seq_lift_ctx] <= 1'b0;
+        end
       end
     end
   end
@@ -172,10 +176,15 @@ module arbor_dwt_lift (
   // -------------------------------------------------------------------------
   always @(posedge clk) begin
     if (seq_lift_valid && (seq_lift_first || lift_in_open)) begin
-      if (seq_lift_first || !lift_in_odd) lift_even_q[seq_lift_ctx] <= seq_lift_data;
-      else lift_odd_q[seq_lift_ctx] <= seq_lift_data;
+      if (seq_lift_first || !lift_in_odd) begin
+        lift_even_q[seq_lift_ctx] <= seq_lift_data;
+      end else begin
+        lift_odd_q[seq_lift_ctx] <= seq_lift_data;
+      end
     end
-    if (lift_valid_s1) lift_hprev_q[lift_ctx_s1] <= lift_h_s1;
+    if (lift_valid_s1) begin
+      lift_hprev_q[lift_ctx_s1] <= lift_h_s1;
+    end
   end
 
   always @(posedge clk) begin
