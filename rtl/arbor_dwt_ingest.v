@@ -65,6 +65,10 @@ module arbor_dwt_ingest (
 
   localparam integer SUM_W = PIX_W + 2;  // R + 2G + B before the floor by 4
   localparam integer EXT_W = COEF_W - IN_W;  // sign extension into memory
+  // Descriptor reset values: those of the reset active set (side MAX_TILE).
+  // seq_ing_start reloads the descriptor before any pixel is taken.
+  localparam integer RST_SIDE_MINUS_TWO = MAX_TILE - 2;
+  localparam [ROW_W-1:0] RST_PEN = RST_SIDE_MINUS_TWO[ROW_W-1:0];
 
   // ---------------------------------------------------------------------------
   // Control state
@@ -220,11 +224,11 @@ module arbor_dwt_ingest (
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      ing_signed_q <= 1'b0;
-      ing_rct_q <= 1'b0;
-      ing_gray_q <= 1'b0;
-      ing_col_pen_q <= {ROW_W{1'b0}};
-      ing_row_pen_q <= {ROW_W{1'b0}};
+      ing_signed_q <= RST_SIGNED;
+      ing_rct_q <= RST_RCT;
+      ing_gray_q <= RST_GRAY;
+      ing_col_pen_q <= RST_PEN;
+      ing_row_pen_q <= RST_PEN;
     end else if (ing_state_q == ING_IDLE && seq_ing_start) begin
       ing_signed_q <= seq_desc_signed;
       // GRAY wins over RCT: the set is illegal, but the lanes stay defined.

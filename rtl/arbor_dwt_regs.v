@@ -123,8 +123,8 @@ module arbor_dwt_regs (
   // ---------------------------------------------------------------------------
   // APB phases and the setup-phase address decode
   // ---------------------------------------------------------------------------
-  wire apb_setup = apb_psel & ~apb_penable;
-  wire apb_access = apb_psel & apb_penable;
+  wire regs_apb_setup = apb_psel & ~apb_penable;
+  wire regs_apb_access = apb_psel & apb_penable;
 
   reg [SEL_COUNT-1:0] regs_decode_d;
   always @(*) begin
@@ -164,24 +164,24 @@ module arbor_dwt_regs (
       regs_wr_irq_en_q <= 1'b0;
       apb_pslverr <= 1'b0;
     end else begin
-      regs_rd_sel_q <= (apb_setup && !apb_pwrite) ? regs_decode_d : {SEL_COUNT{1'b0}};
-      regs_wr_cfg_q <= apb_setup & apb_pwrite & regs_decode_d[SEL_CFG];
-      regs_wr_size_q <= apb_setup & apb_pwrite & regs_decode_d[SEL_SIZE];
-      regs_wr_cmd_q <= apb_setup & apb_pwrite & regs_decode_d[SEL_CMD];
-      regs_wr_sticky_q <= apb_setup & apb_pwrite & regs_decode_d[SEL_STICKY];
-      regs_wr_irq_en_q <= apb_setup & apb_pwrite & regs_decode_d[SEL_IRQ_EN];
-      apb_pslverr <= apb_setup & ~|regs_decode_d;
+      regs_rd_sel_q <= (regs_apb_setup && !apb_pwrite) ? regs_decode_d : {SEL_COUNT{1'b0}};
+      regs_wr_cfg_q <= regs_apb_setup & apb_pwrite & regs_decode_d[SEL_CFG];
+      regs_wr_size_q <= regs_apb_setup & apb_pwrite & regs_decode_d[SEL_SIZE];
+      regs_wr_cmd_q <= regs_apb_setup & apb_pwrite & regs_decode_d[SEL_CMD];
+      regs_wr_sticky_q <= regs_apb_setup & apb_pwrite & regs_decode_d[SEL_STICKY];
+      regs_wr_irq_en_q <= regs_apb_setup & apb_pwrite & regs_decode_d[SEL_IRQ_EN];
+      apb_pslverr <= regs_apb_setup & ~|regs_decode_d;
     end
   end
 
   assign apb_pready = 1'b1;
 
   // Access-phase write strobes of each writable register.
-  wire regs_cfg_wr = apb_access & regs_wr_cfg_q;
-  wire regs_size_wr = apb_access & regs_wr_size_q;
-  wire regs_cmd_wr = apb_access & regs_wr_cmd_q & apb_pstrb[CMD_LANE];
-  wire regs_sticky_wr = apb_access & regs_wr_sticky_q & apb_pstrb[STICKY_LANE];
-  wire regs_irq_en_wr = apb_access & regs_wr_irq_en_q & apb_pstrb[STICKY_LANE];
+  wire regs_cfg_wr = regs_apb_access & regs_wr_cfg_q;
+  wire regs_size_wr = regs_apb_access & regs_wr_size_q;
+  wire regs_cmd_wr = regs_apb_access & regs_wr_cmd_q & apb_pstrb[CMD_LANE];
+  wire regs_sticky_wr = regs_apb_access & regs_wr_sticky_q & apb_pstrb[STICKY_LANE];
+  wire regs_irq_en_wr = regs_apb_access & regs_wr_irq_en_q & apb_pstrb[STICKY_LANE];
 
   // ---------------------------------------------------------------------------
   // Shadow set, read back as written

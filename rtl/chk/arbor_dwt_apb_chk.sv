@@ -1,5 +1,6 @@
 // arbor-dwt APB checker: setup/access sequencing, transfer signals stable
-// from setup to access, and the slave's zero-wait-state response.
+// from setup to access, and the slave's response: PSLVERR exactly on an
+// unmapped or unaligned address of the register map, read data zero then.
 module arbor_dwt_apb_chk (
     clk,
     rst_n,
@@ -38,6 +39,22 @@ module arbor_dwt_apb_chk (
   wire [APB_ADDR_W:0] apb_request = {apb_pwrite, apb_paddr};
   wire [APB_DATA_W+APB_DATA_W/8-1:0] apb_write_payload = {apb_pwdata, apb_pstrb};
 
+  // Address of the transfer, captured in its setup phase, and the register
+  // map decoded from it independently of the unit's own decode.
+  logic [APB_ADDR_W-1:0] chk_addr_q;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      chk_addr_q <= {APB_ADDR_W{1'b0}};
+    end else if (apb_setup) begin
+      chk_addr_q <= apb_paddr;
+    end
+  end
+
+  wire chk_aligned = (chk_addr_q[1:0] == 2'b00);
+  wire chk_listed = chk_addr_q inside {REG_ID, REG_PARAM, REG_CFG, REG_SIZE, REG_CMD, REG_STATUS,
+      REG_ACT_CFG, REG_ACT_SIZE, REG_STICKY, REG_IRQ_EN, REG_TILE_CNT, REG_ABORT_CNT};
+  wire chk_unmapped = !(chk_listed && chk_aligned);
+
   // disable iff samples rst_n on the clock while the unit's flops use it as
   // an asynchronous reset; that mix is intended in a checker.
   /* verilator lint_off SYNCASYNCNET */
@@ -60,16 +77,21 @@ module arbor_dwt_apb_chk (
   assert property (@(posedge clk) disable iff (!rst_n) apb_write |-> $stable(apb_write_payload))
   else $error("APB: PWDATA or PSTRB changed between setup and access");
 
-  // Completer side: zero wait states, errors only in an access phase, and
-  // an erroring read returns zero.
+  // Completer side. PREADY is tied high in this unit, so the next property
+  // cannot fail here; it states the zero-wait-state guarantee of the port.
   assert property (@(posedge clk) disable iff (!rst_n) apb_access |-> apb_pready)
   else $error("APB: PREADY low in an access phase");
 
   assert property (@(posedge clk) disable iff (!rst_n) apb_pslverr |-> apb_access)
   else $error("APB: PSLVERR high outside an access phase");
 
+  // The error response follows the register map: high on an address that is
+  // not listed or not a multiple of 4, low on every mapped register.
+  assert property (@(posedge clk) disable iff (!rst_n) apb_access |-> apb_pslverr == chk_unmapped)
+  else $error("APB: PSLVERR does not match the register map");
+
   assert property (@(posedge clk) disable iff (!rst_n)
-      apb_access && !apb_pwrite && apb_pslverr |-> apb_prdata == {APB_DATA_W{1'b0}})
+      apb_access && !apb_pwrite && chk_unmapped |-> apb_prdata == {APB_DATA_W{1'b0}})
   else $error("APB: erroring read returned non-zero data");
 
   /* verilator lint_on SYNCASYNCNET */

@@ -1,6 +1,7 @@
 // arbor-dwt valid/ready handshake checker: once valid is high it stays high,
 // with the payload unchanged, until the transfer (valid and ready high on a
-// rising edge). Instantiated or bound by the checkers of the stream owners.
+// rising edge). Generic, so this file has no bind of its own: the checkers of
+// the stream owners instantiate it on their streams.
 
 module arbor_dwt_hs_chk (
     clk,

@@ -1,6 +1,7 @@
 // arbor-dwt ingest checker: pixel handshake, pix_ready and memory writes only
-// while a tile or a discard is open, and exactly one end event per started
-// tile. Tile and discard state are tracked from the ports alone.
+// while a tile or a discard is open, pix_ready from the cycle after a start,
+// ABORT taken only once a pixel of the tile is in, and exactly one end event
+// per started tile. Tile and discard state are tracked from the ports alone.
 
 module arbor_dwt_ingest_chk (
     clk,
@@ -10,6 +11,7 @@ module arbor_dwt_ingest_chk (
     pix_last,
     pix_ready,
     seq_ing_start,
+    seq_ing_abort,
     ing_load_done,
     ing_short_err,
     ing_long_err,
@@ -18,7 +20,10 @@ module arbor_dwt_ingest_chk (
     ing_mem_ce,
     ing_mem_we
 );
-  parameter int PIX_W = 8;
+  parameter PIX_W = 8;
+  parameter MAX_TILE = 64;
+  parameter LEVELS_MAX = 3;
+  `include "arbor_dwt_defs.vh"
 
   input logic clk;
   // disable iff samples the asynchronous reset on the clock, as a checker
@@ -27,10 +32,11 @@ module arbor_dwt_ingest_chk (
   input logic rst_n;
   /* verilator lint_on SYNCASYNCNET */
   input logic pix_valid;
-  input logic [3*PIX_W-1:0] pix_data;
+  input logic [LANES*PIX_W-1:0] pix_data;
   input logic pix_last;
   input logic pix_ready;
   input logic seq_ing_start;
+  input logic seq_ing_abort;
   input logic ing_load_done;
   input logic ing_short_err;
   input logic ing_long_err;
@@ -42,7 +48,7 @@ module arbor_dwt_ingest_chk (
   // The source must hold the pixel stream to the handshake rule; checking it
   // here catches a misbehaving pixel source or testbench.
   arbor_dwt_hs_chk #(
-      .PAYLOAD_W(3 * PIX_W + 1)
+      .PAYLOAD_W(LANES * PIX_W + 1)
   ) u_pix_hs_chk (
       .clk(clk),
       .rst_n(rst_n),
@@ -58,6 +64,8 @@ module arbor_dwt_ingest_chk (
   logic chk_ready_q;  // pix_ready of the previous cycle
   logic chk_start_q;  // seq_ing_start of the previous cycle
   logic chk_last_xfer_q;  // the previous cycle transferred a pixel with pix_last
+  logic chk_pix_seen_q;  // a pixel of the open tile transferred before this cycle
+  logic chk_abort_due_q;  // the previous cycle gave seq_ing_abort with chk_pix_seen_q
 
   assign chk_end_events = {ing_load_done, ing_short_err, ing_long_err, ing_abort_taken};
   assign chk_tile_end   = |chk_end_events;
@@ -69,10 +77,21 @@ module arbor_dwt_ingest_chk (
       chk_ready_q <= 1'b0;
       chk_start_q <= 1'b0;
       chk_last_xfer_q <= 1'b0;
+      chk_pix_seen_q <= 1'b0;
+      chk_abort_due_q <= 1'b0;
     end else begin
       chk_ready_q <= pix_ready;
       chk_start_q <= seq_ing_start;
       chk_last_xfer_q <= pix_valid && pix_ready && pix_last;
+      // An abort reaches the ingest while the tile is open: from the first
+      // accepted pixel through the final write (pixels in, ing_load_done
+      // not yet). One in the cycle of the first pixel finds none accepted.
+      chk_abort_due_q <= seq_ing_abort && chk_pix_seen_q && chk_tile_open_q && !chk_tile_end;
+      if (seq_ing_start) begin
+        chk_pix_seen_q <= 1'b0;
+      end else if (pix_valid && pix_ready && chk_tile_open_q) begin
+        chk_pix_seen_q <= 1'b1;
+      end
       if (seq_ing_start) begin
         chk_tile_open_q <= 1'b1;
       end else if (chk_tile_end) begin
@@ -109,6 +128,18 @@ module arbor_dwt_ingest_chk (
       pix_ready |-> chk_tile_open_q || chk_discard_q)
   else $error("pix_ready high while the ingest is idle");
 
+  ing_ready_after_start :
+  assert property (@(posedge clk) disable iff (!rst_n) seq_ing_start |=> pix_ready)
+  else $error("pix_ready low in the cycle after seq_ing_start");
+
+  ing_abort_taken_needs_pixel :
+  assert property (@(posedge clk) disable iff (!rst_n) ing_abort_taken |-> chk_abort_due_q)
+  else $error("ing_abort_taken without a seq_ing_abort given after a pixel of the tile");
+
+  ing_abort_due_taken :
+  assert property (@(posedge clk) disable iff (!rst_n) chk_abort_due_q |-> ing_abort_taken)
+  else $error("seq_ing_abort after a pixel of the tile was not taken");
+
   ing_ready_rises_on_start :
   assert property (@(posedge clk) disable iff (!rst_n) pix_ready && !chk_ready_q |-> chk_start_q)
   else $error("pix_ready rose without seq_ing_start");
@@ -128,4 +159,8 @@ module arbor_dwt_ingest_chk (
 
 endmodule
 
-bind arbor_dwt_ingest arbor_dwt_ingest_chk #(.PIX_W(PIX_W)) u_ingest_chk (.*);
+bind arbor_dwt_ingest arbor_dwt_ingest_chk #(
+    .PIX_W(PIX_W),
+    .MAX_TILE(MAX_TILE),
+    .LEVELS_MAX(LEVELS_MAX)
+) u_ingest_chk (.*);
