@@ -9,7 +9,7 @@ from collections import namedtuple
 import cocotb
 from cocotb.triggers import FallingEdge
 
-from model.dwt_model import Beat
+from model.dwt_model import Beat, unpack_coef_data
 
 ApbAccess = namedtuple("ApbAccess", "cycle addr write wdata strb rdata pslverr")
 PixelTransfer = namedtuple("PixelTransfer", "cycle last")
@@ -17,10 +17,6 @@ TileTiming = namedtuple(
     "TileTiming",
     "index pixels first_pixel last_pixel ready_cycles final_beat boundary ready_rise",
 )
-
-
-def to_signed(value, width):
-    return value - (1 << width) if value >> (width - 1) else value
 
 
 class PortMonitor:
@@ -85,10 +81,8 @@ class PortMonitor:
 
     def decode_beat(self, payload):
         data, lanes, level, band, row, col, last, abort = payload
-        mask = (1 << self.coef_w) - 1
-        lane_values = tuple(to_signed((data >> (lane * self.coef_w)) & mask, self.coef_w) for lane in range(3))
         return Beat(
-            data=lane_values,
+            data=unpack_coef_data(data, self.coef_w),
             lanes=lanes,
             level=level,
             band=band,

@@ -8,11 +8,10 @@ import random
 import pytest
 from cocotb.triggers import FallingEdge
 
-from model.dwt_model import Params, TileConfig, is_legal
-from unit import (
+from model.dwt_model import Params, TileConfig, clog2, is_legal
+from unit.bench import (
     DEFAULT_PARAMETERS,
     check_unique_suffixes,
-    clog2,
     rtl_sources,
     run_unit_case,
     start_clock_and_reset,

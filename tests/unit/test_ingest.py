@@ -10,12 +10,12 @@ import numpy as np
 import pytest
 from cocotb.triggers import FallingEdge
 
-from model.dwt_model import Params, TileConfig, components
-from unit import (
+from model.dwt_model import Params, TileConfig, components, pack_pixel
+from unit.bench import (
     DEFAULT_PARAMETERS,
     WIDE_PARAMETERS,
     check_unique_suffixes,
-    pack,
+    pack_signed,
     rtl_sources,
     run_unit_case,
     start_clock_and_reset,
@@ -72,9 +72,10 @@ class Tile:
         self.words = []
         for row in range(height):
             for word_column in range(width // 2):
-                data = pack(
+                # One word per lane, even column low; lane i at [i*WORD_W +: WORD_W].
+                data = pack_pixel(
                     [
-                        pack([lanes[lane][row][2 * word_column], lanes[lane][row][2 * word_column + 1]], coef_w)
+                        pack_signed([lanes[lane][row][2 * word_column], lanes[lane][row][2 * word_column + 1]], coef_w)
                         for lane in range(3)
                     ],
                     widths.word_w,
@@ -98,7 +99,7 @@ class Tile:
     def codes(self):
         """Pixel-port words in raster order, lane i at [i*PIX_W +: PIX_W]."""
         flat = self.pixels.reshape(-1, 3)
-        return [pack(pixel, self.widths.pix_w) for pixel in flat]
+        return [pack_pixel(pixel, self.widths.pix_w) for pixel in flat]
 
     def stream(self, last_at=None, extra=0, rng=None):
         """(data, last) items: the tile's pixels with pix_last on the final one,

@@ -8,14 +8,13 @@ import random
 import pytest
 from cocotb.triggers import FallingEdge
 
-from model.dwt_model import lift53_forward_1d
-from unit import (
+from model.dwt_model import from_twos, lift53_forward_1d, to_twos
+from unit.bench import (
     DEFAULT_PARAMETERS,
     WIDE_PARAMETERS,
     check_unique_suffixes,
     rtl_sources,
     run_unit_case,
-    signed,
     start_clock_and_reset,
     unit_test,
     unit_widths,
@@ -112,8 +111,8 @@ class LiftBench:
                 (
                     self.cycle,
                     int(dut.lift_ctx.value),
-                    signed(int(dut.lift_lo.value), coef_w),
-                    signed(int(dut.lift_hi.value), coef_w),
+                    from_twos(int(dut.lift_lo.value), coef_w),
+                    from_twos(int(dut.lift_hi.value), coef_w),
                 )
             )
 
@@ -134,7 +133,7 @@ class LiftBench:
             dut.seq_lift_ctx.value = context
             dut.seq_lift_first.value = int(first)
             dut.seq_lift_last.value = int(last)
-            dut.seq_lift_data.value = value & ((1 << self.widths.coef_w) - 1)
+            dut.seq_lift_data.value = to_twos(value, self.widths.coef_w)
         await FallingEdge(dut.clk)
         self.cycle += 1
 

@@ -10,12 +10,22 @@ from collections import deque
 import pytest
 from cocotb.triggers import FallingEdge
 
-from model.dwt_model import TileConfig, abort_marker, emission_order
-from unit import (
+from model.dwt_model import (
+    BAND_HH,
+    BAND_HL,
+    BAND_LH,
+    BAND_LL,
+    LANES_ALL,
+    LANES_GRAY,
+    TileConfig,
+    abort_marker,
+    emission_order,
+)
+from unit.bench import (
     DEFAULT_PARAMETERS,
     WIDE_PARAMETERS,
     check_unique_suffixes,
-    pack,
+    pack_signed,
     rtl_sources,
     run_unit_case,
     start_clock_and_reset,
@@ -24,8 +34,6 @@ from unit import (
 )
 
 OUT_FIFO_DEPTH = 32
-BAND_LL, BAND_HL, BAND_LH, BAND_HH = 0, 1, 2, 3
-LANES_ALL, LANES_GRAY = 0b111, 0b001
 BEAT_TAGS = ("seq_beat_band_lo", "seq_beat_band_hi", "seq_beat_level", "seq_beat_row", "seq_beat_col")
 IDLE_INPUTS = {
     "seq_beat_lo_valid": 0,
@@ -100,7 +108,7 @@ def tile_outputs(width, height, levels, lanes):
 
 def marker_payload(widths):
     beat = abort_marker()
-    data = pack(beat.data, widths.coef_w)
+    data = pack_signed(beat.data, widths.coef_w)
     return (data, beat.lanes, beat.level, beat.band, beat.row, beat.col, beat.last, beat.abort)
 
 
@@ -141,7 +149,7 @@ class OutBench:
 
     def payload(self, data, lanes, level, band, row, col, last):
         masked = [value if lanes >> lane & 1 else 0 for lane, value in enumerate(data)]
-        return (pack(masked, self.widths.coef_w), lanes, level, band, row, col, last, 0)
+        return (pack_signed(masked, self.widths.coef_w), lanes, level, band, row, col, last, 0)
 
     def sample(self):
         dut = self.dut
@@ -246,8 +254,8 @@ class OutBench:
                 )
             self.credits -= output.beats
             self.written += output.beats
-        dut.lift_lo.value = pack(data_lo, coef_w)
-        dut.lift_hi.value = pack(data_hi, coef_w)
+        dut.lift_lo.value = pack_signed(data_lo, coef_w)
+        dut.lift_hi.value = pack_signed(data_hi, coef_w)
 
     async def drain(self, limit):
         """Step until every planned output was written and every beat left."""

@@ -12,7 +12,7 @@ import pytest
 from cocotb.triggers import FallingEdge
 from cocotbext.apb import ApbBus, ApbMaster
 
-from unit import (
+from unit.bench import (
     DEFAULT_PARAMETERS,
     check_unique_suffixes,
     rtl_sources,
@@ -22,7 +22,8 @@ from unit import (
     unit_widths,
 )
 
-# Register map, typed from the specification's table (byte offsets).
+# Register map, typed from the specification's table on purpose, independent
+# of every other testbench (byte offsets).
 ID, PARAM, CFG, SIZE, CMD, STATUS = 0x00, 0x04, 0x08, 0x0C, 0x10, 0x14
 ACT_CFG, ACT_SIZE, STICKY, IRQ_EN, TILE_CNT, ABORT_CNT = 0x18, 0x1C, 0x20, 0x24, 0x28, 0x2C
 MAPPED = [ID, PARAM, CFG, SIZE, CMD, STATUS, ACT_CFG, ACT_SIZE, STICKY, IRQ_EN, TILE_CNT, ABORT_CNT]
@@ -44,6 +45,9 @@ EVENT_BITS = {
 }
 PULSE_INPUTS = ["seq_pending_clr"] + list(EVENT_BITS)
 PHASE_IDLE, PHASE_ROW, PHASE_COL, PHASE_DRAIN = 0, 4, 5, 6
+# Specification, section Commands: a CMD write pulses its commands in the
+# cycle after the access phase, and PENDING rises in that same cycle.
+COMMAND_DELAY = 1
 # A build whose PARAM fields and reset values all differ from the default.
 VARIANT_PARAMETERS = {"PIX_W": 12, "MAX_TILE": 128, "LEVELS_MAX": 4}
 
@@ -117,14 +121,22 @@ class RegsBench:
             "access": psel and penable,
             "write": int(dut.apb_pwrite.value),
             "addr": int(dut.apb_paddr.value),
+            "wdata": int(dut.apb_pwdata.value),
+            "strb": int(dut.apb_pstrb.value),
             "start": int(dut.regs_start.value),
             "abort": int(dut.regs_abort.value),
             "pending": int(dut.regs_pending.value),
             "irq": int(dut.irq.value),
             "pready": int(dut.apb_pready.value),
         }
+        driven = []
         for name in PULSE_INPUTS:
-            getattr(dut, name).value = self.schedule.pop((self.cycle, name), 0)
+            value = self.schedule.pop((self.cycle, name), 0)
+            getattr(dut, name).value = value
+            if value:
+                driven.append(name)
+        # Sampled by the rising edge that ends this cycle, with the APB phase above.
+        self.trace[self.cycle]["pulses"] = tuple(driven)
 
     async def ticks(self, count):
         for _ in range(count):
@@ -349,8 +361,8 @@ async def regs_unmapped_addresses(dut):
 
 @unit_test(max_cycles=10_000)
 async def regs_cmd_pulses(dut):
-    """CMD bits pulse regs_start and regs_abort for exactly one cycle, one cycle
-    after the access phase; START while seq_busy is high is not forwarded and
+    """CMD bits pulse regs_start and regs_abort for exactly one cycle, in the
+    cycle after the access phase; START while seq_busy is high is not forwarded and
     sets START_ERR; pstrb without byte 0 pulses nothing."""
     bench = await started_bench(dut, 305)
 
@@ -360,12 +372,14 @@ async def regs_cmd_pulses(dut):
         return access, bench.pulses_between("start", *window), bench.pulses_between("abort", *window)
 
     access, starts, aborts = await command(START)
-    assert starts == [access + 1] and aborts == [], f"START: start pulses {starts}, abort pulses {aborts}"
+    assert starts == [access + COMMAND_DELAY] and aborts == [], f"START: start pulses {starts}, abort pulses {aborts}"
     access, starts, aborts = await command(ABORT)
-    assert starts == [] and aborts == [access + 1], f"ABORT: start pulses {starts}, abort pulses {aborts}"
+    assert starts == [] and aborts == [access + COMMAND_DELAY], f"ABORT: start pulses {starts}, abort pulses {aborts}"
     access, starts, aborts = await command(START | UPDATE | ABORT)
-    assert starts == [access + 1] and aborts == [access + 1], f"all three: {starts}, {aborts}"
-    assert bench.trace[access + 2]["pending"] == 1, "UPDATE written with START did not set PENDING"
+    assert starts == [access + COMMAND_DELAY] and aborts == [access + COMMAND_DELAY], f"all three: {starts}, {aborts}"
+    assert bench.trace[access]["pending"] == 0 and bench.trace[access + COMMAND_DELAY]["pending"] == 1, (
+        "UPDATE written with START did not raise PENDING in the cycle after the access phase"
+    )
     await bench.check_register(STICKY, 0)
     await bench.pulse("seq_pending_clr")
     await bench.ticks(1)
@@ -384,13 +398,13 @@ async def regs_cmd_pulses(dut):
     assert starts == [], "START forwarded while seq_busy was high"
     await bench.check_register(STICKY, START_ERR)
     access, starts, aborts = await command(START | ABORT)
-    assert starts == [] and aborts == [access + 1]
+    assert starts == [] and aborts == [access + COMMAND_DELAY]
     await bench.write(STICKY, START_ERR)
     await bench.check_register(STICKY, 0)
     bench.set_levels(seq_busy=0, seq_phase=PHASE_IDLE, seq_level=0)
     await bench.ticks(3)
     access, starts, aborts = await command(START)
-    assert starts == [access + 1]
+    assert starts == [access + COMMAND_DELAY]
     await bench.check_register(STICKY, 0)
     await bench.check_register(CMD, 0)
 
@@ -402,25 +416,26 @@ async def regs_cmd_pulses(dut):
     await bench.ticks(16)
     accesses = [cycle for cycle in range(first, bench.cycle + 1) if bench.trace[cycle]["access"]]
     assert len(accesses) == 3
-    assert bench.pulses_between("start", first, bench.cycle) == [accesses[0] + 1, accesses[2] + 1]
-    assert bench.pulses_between("abort", first, bench.cycle) == [accesses[1] + 1, accesses[2] + 1]
+    pulse_cycles = [cycle + COMMAND_DELAY for cycle in accesses]
+    assert bench.pulses_between("start", first, bench.cycle) == [pulse_cycles[0], pulse_cycles[2]]
+    assert bench.pulses_between("abort", first, bench.cycle) == [pulse_cycles[1], pulse_cycles[2]]
 
 
 @unit_test(max_cycles=10_000)
 async def regs_pending_update_and_clear(dut):
-    """UPDATE sets PENDING and seq_pending_clr clears it. A clear registered on
-    the same edge as the UPDATE's set loses to it, so that no UPDATE is lost;
-    a clear in a cycle where PENDING is already visible consumes it."""
+    """UPDATE sets PENDING in the cycle after the access phase and
+    seq_pending_clr clears it. A clear registered on the same edge as the
+    UPDATE's set loses to it, so that no UPDATE is lost; a clear in a cycle
+    where PENDING is already visible consumes it."""
     bench = await started_bench(dut, 306)
     access = await bench.write_timed(CMD, UPDATE)
-    risen = [cycle for cycle in range(access - 2, access + 6) if bench.trace[cycle]["pending"]]
-    assert risen, "UPDATE did not set PENDING"
-    visible = risen[0]
-    # The command pulses one cycle after the access phase, so PENDING shows
-    # in that cycle or, registered from the pulse, in the next one.
-    assert visible in (access + 1, access + 2), f"PENDING rose {visible - access} cycles after the access phase"
-    dut._log.info("PENDING visible %d cycle(s) after the UPDATE access phase", visible - access)
-    assert risen == list(range(visible, access + 6)), "PENDING did not hold"
+    window = range(access - 2, access + 6)
+    observed = [bench.trace[cycle]["pending"] for cycle in window]
+    expected = [int(cycle >= access + COMMAND_DELAY) for cycle in window]
+    assert observed == expected, (
+        f"PENDING in cycles {access - 2} .. {access + 5} around the UPDATE access phase in cycle {access}: "
+        f"expected {expected}, got {observed}"
+    )
     await bench.ticks(20)
     assert int(dut.regs_pending.value) == 1, "PENDING did not hold"
     await bench.check_register(STATUS, 1 << 1)
@@ -433,19 +448,31 @@ async def regs_pending_update_and_clear(dut):
     await bench.ticks(2)
     assert int(dut.regs_pending.value) == 0
 
-    # Clear pulses around an UPDATE, relative to the cycle PENDING shows in.
-    latency = visible - access
+    # Clear pulses around an UPDATE, relative to the cycle the specification
+    # makes PENDING rise in: a clear sampled on the edge that sets PENDING, or
+    # earlier, leaves it set; one sampled while PENDING is visible clears it.
     for delta, survives in ((-2, True), (-1, True), (0, False), (1, False)):
         for already_pending in (False, True):
             if already_pending:
                 await bench.write(CMD, UPDATE)
                 await bench.ticks(2)
                 assert int(dut.regs_pending.value) == 1
-            offset = latency + delta
+            offset = COMMAND_DELAY + delta
             access = await bench.write_timed(CMD, UPDATE, events=[(offset, "seq_pending_clr")])
-            assert bench.trace[access + 5]["pending"] == int(survives), (
-                f"clear {offset} cycles after the UPDATE access, PENDING visible {latency} cycles after it "
-                f"(already pending: {already_pending}): PENDING should {'stay set' if survives else 'be cleared'}"
+            # PENDING cycle by cycle: the UPDATE's set lands on the edge before
+            # the cycle PENDING rises in, the clear on the edge that ends its
+            # pulse, and the set wins a tie.
+            expected, value = [], int(already_pending)
+            for cycle in range(access - 2, access + 6):
+                expected.append(value)
+                if cycle == access + COMMAND_DELAY - 1:
+                    value = 1
+                elif cycle == access + offset:
+                    value = 0
+            observed = [bench.trace[cycle]["pending"] for cycle in range(access - 2, access + 6)]
+            assert observed == expected and expected[-1] == int(survives), (
+                f"clear {offset} cycles after the UPDATE access (already pending: {already_pending}): "
+                f"PENDING in cycles access-2 .. access+5 expected {expected}, got {observed}"
             )
             await bench.check_register(STATUS, int(survives) << 1)
             await bench.pulse("seq_pending_clr")
@@ -536,48 +563,134 @@ async def regs_sticky_set_and_clear(dut):
         await bench.check_register(STICKY, expected)
 
 
-@unit_test(max_cycles=20_000)
+class StickyIrqModel:
+    """STICKY, IRQ_EN and irq cycle by cycle, from the bench's stimulus alone
+    (specification, section Register map): an event pulse sets its bit on the
+    edge that ends the pulse; a write-one-to-clear takes effect on the edge of
+    the write's access phase and loses to a set on that edge; IRQ_EN loads on
+    the edge of its access phase; irq is high in exactly the cycles in which
+    STICKY & IRQ_EN is not zero."""
+
+    def __init__(self, bench):
+        self.bench = bench
+        self.next_cycle = 1  # cycle 1 follows reset: every register at its reset value
+        self.sticky = 0
+        self.enable = 0
+        self.irq_before = 0
+        self.irq_rises = 0
+        self.set_clear_ties = 0
+
+    def advance(self):
+        """Check irq in every cycle the bench recorded since the last call."""
+        trace = self.bench.trace
+        while self.next_cycle <= self.bench.cycle:
+            cycle = self.next_cycle
+            entry = trace[cycle]
+            expected = int(self.sticky & self.enable != 0)
+            if entry["irq"] != expected:
+                recent = range(max(1, cycle - 3), cycle + 1)
+                stimulus = [
+                    (c, trace[c]["pulses"], hex(trace[c]["addr"]) if trace[c]["access"] and trace[c]["write"] else None)
+                    for c in recent
+                ]
+                raise AssertionError(
+                    f"cycle {cycle}: irq {entry['irq']}, expected {expected} from STICKY 0x{self.sticky:02x} "
+                    f"and IRQ_EN 0x{self.enable:02x}; (cycle, pulses, write address) before it: {stimulus}"
+                )
+            self.irq_rises += expected and not self.irq_before
+            self.irq_before = expected
+            # What the rising edge that ends this cycle does.
+            sets = 0
+            for name in entry["pulses"]:
+                sets |= EVENT_BITS.get(name, 0)
+            clears = 0
+            if entry["access"] and entry["write"]:
+                assert entry["addr"] in (STICKY, IRQ_EN), "only STICKY and IRQ_EN writes are modelled here"
+                if entry["strb"] & 1:
+                    if entry["addr"] == STICKY:
+                        clears = entry["wdata"] & STICKY_BITS
+                    else:
+                        self.enable = entry["wdata"] & STICKY_BITS
+            self.set_clear_ties += bool(sets & clears & self.sticky)
+            self.sticky = (self.sticky & ~clears) | sets
+            self.next_cycle += 1
+
+    async def settle(self):
+        """Let every scheduled pulse play out, then bring the model up to date."""
+        while self.bench.schedule:
+            await self.bench.tick()
+        await self.bench.ticks(2)
+        self.advance()
+
+
+@unit_test(max_cycles=30_000)
 async def regs_irq_enable(dut):
-    """irq is high exactly while STICKY & IRQ_EN is not zero."""
+    """irq is high in exactly the cycles in which STICKY & IRQ_EN is not zero,
+    checked in every cycle against StickyIrqModel while event pulses, clearing
+    writes and IRQ_EN writes land on, before and after each other's edges."""
     bench = await started_bench(dut, 308)
     rng = bench.rng
-    sticky, enable = 0, 0
-    for step in range(200):
-        action = rng.randrange(3)
+    model = StickyIrqModel(bench)
+    names = list(EVENT_BITS)
+    for step in range(300):
+        action = rng.randrange(4)
         if action == 0:
-            names = [name for name in EVENT_BITS if rng.random() < 0.3]
-            if names:
-                await bench.pulse(*names)
+            # A burst of pulses: several inputs together, on consecutive cycles or apart.
+            for _ in range(rng.randint(1, 4)):
+                gap = rng.randint(1, 3)
                 for name in names:
-                    sticky |= EVENT_BITS[name]
-        elif action == 1:
-            enable = rng.getrandbits(32)
-            await bench.write(IRQ_EN, enable)
-            enable &= STICKY_BITS
+                    if rng.random() < 0.3:
+                        bench.pulse_at(bench.cycle + gap, name)
+                await bench.ticks(gap)
         else:
-            mask = rng.getrandbits(6) if step % 3 else STICKY_BITS
-            await bench.write(STICKY, mask)
-            sticky &= ~mask
-        await bench.ticks(2)
-        assert int(dut.irq.value) == int(sticky & enable != 0), (
-            f"irq = {int(dut.irq.value)} with STICKY 0x{sticky:02x} and IRQ_EN 0x{enable:02x}"
-        )
-        if step % 20 == 0:
-            await bench.check_register(STICKY, sticky)
-            await bench.check_register(IRQ_EN, enable)
-    # Every single bit raises irq on its own.
+            if action < 3:
+                address, data = STICKY, rng.getrandbits(6) if step % 4 else STICKY_BITS
+            else:
+                address, data = IRQ_EN, rng.getrandbits(32)
+            strobe = 0xF if rng.random() < 0.8 else rng.randrange(16)
+            # Pulses on the write's own edge, the edges next to it, and further off.
+            events = [(rng.randint(-2, 3), rng.choice(names)) for _ in range(rng.randint(0, 3))]
+            await bench.write_timed(address, data, strobe, events=events, settle=rng.randint(2, 5))
+        model.advance()
+        if step % 20 == 19:
+            await model.settle()
+            await bench.check_register(STICKY, model.sticky)
+            await bench.check_register(IRQ_EN, model.enable)
+    await model.settle()
+    dut._log.info(
+        "irq checked in %d cycles: %d rises, %d set/clear ties",
+        model.next_cycle - 1,
+        model.irq_rises,
+        model.set_clear_ties,
+    )
+    assert model.irq_rises >= 20 and model.set_clear_ties >= 5, (
+        f"stimulus too weak: {model.irq_rises} irq rises, {model.set_clear_ties} set/clear ties"
+    )
+
+    # Each bit on its own, the cycles spelled out: irq rises in the cycle after
+    # the pulse, falls in the cycle after the clearing write's access phase,
+    # and follows IRQ_EN in the cycle after its write's access phase.
     await bench.write(STICKY, STICKY_BITS)
     for name, bit in EVENT_BITS.items():
         await bench.write(IRQ_EN, bit)
-        await bench.ticks(2)
-        assert int(dut.irq.value) == 0
+        pulse_cycle = bench.cycle + 1
         await bench.pulse(name)
         await bench.ticks(2)
-        assert int(dut.irq.value) == 1, f"{name} with its enable bit did not raise irq"
+        irq = [bench.trace[cycle]["irq"] for cycle in range(pulse_cycle - 1, pulse_cycle + 3)]
+        assert irq == [0, 0, 1, 1], f"{name}: irq in the cycle before its pulse, the pulse's cycle and two after: {irq}"
+        access = await bench.write_timed(STICKY, bit, settle=3)
+        irq = [bench.trace[cycle]["irq"] for cycle in range(access - 1, access + 3)]
+        assert irq == [1, 1, 0, 0], f"{name}: irq around the clearing write's access phase: {irq}"
         await bench.write(IRQ_EN, STICKY_BITS & ~bit)
-        await bench.ticks(2)
+        await bench.pulse(name)
+        await bench.ticks(3)
         assert int(dut.irq.value) == 0, f"{name} raised irq with its enable bit clear"
+        access = await bench.write_timed(IRQ_EN, bit, settle=3)
+        irq = [bench.trace[cycle]["irq"] for cycle in range(access - 1, access + 3)]
+        assert irq == [0, 0, 1, 1], f"{name}: irq around the IRQ_EN write that enables it: {irq}"
         await bench.write(STICKY, bit)
+        model.advance()
+    await model.settle()
 
 
 @unit_test(max_cycles=20_000)
