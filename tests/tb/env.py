@@ -56,7 +56,11 @@ class DwtEnv:
         self.dut = dut
         self.log = dut._log
         self.pix_w = plusarg_int("pix_w", 8)
-        self.params = Params(pix_w=self.pix_w)
+        # The build's MAX_TILE and LEVELS_MAX, so that the model and the port
+        # widths follow the parameter set the simulator was built with.
+        self.max_tile = plusarg_int("max_tile", 64)
+        self.levels_max = plusarg_int("levels_max", 3)
+        self.params = Params(pix_w=self.pix_w, max_tile=self.max_tile, levels_max=self.levels_max)
         self.check_port_widths()
         # Under +verilator+rand+reset+2 these show the random initial state.
         self.log.info(
