@@ -9,14 +9,13 @@ from dataclasses import dataclass, field
 import cocotb
 import numpy as np
 from cocotb.triggers import Event, FallingEdge, RisingEdge
+from model.dwt_model import pack_pixel
 
 
 def pack_pixels(pixels, pix_w):
-    """Raster-order pix_data words of an (H, W, 3) array of raw P-bit codes."""
-    mask = (1 << pix_w) - 1
-    codes = np.asarray(pixels, dtype=np.int64) & mask
-    words = codes[..., 0] | (codes[..., 1] << pix_w) | (codes[..., 2] << (2 * pix_w))
-    return [int(word) for word in words.reshape(-1)]
+    """Raster-order pix_data words of an (H, W, 3) array of raw P-bit codes
+    (a code that does not fit PIX_W bits is an error, not wrapped)."""
+    return [pack_pixel(codes, pix_w) for codes in np.asarray(pixels, dtype=np.int64).reshape(-1, 3)]
 
 
 @dataclass
