@@ -146,6 +146,13 @@ module arbor_dwt_seq (
   localparam [2:0] BEATS_NONE = 3'd0;
   localparam [OUT_CREDIT_W-1:0] CREDIT_FULL = OUT_FIFO_DEPTH[OUT_CREDIT_W-1:0];
   localparam [OUT_CREDIT_W-1:0] CREDIT_READ_MIN = BEATS_PER_READ_MAX[OUT_CREDIT_W-1:0];
+  // Steps of the credit count, two's complement.
+  localparam [OUT_CREDIT_W-1:0] CREDIT_KEEP = {OUT_CREDIT_W{1'b0}};
+  localparam [OUT_CREDIT_W-1:0] CREDIT_UP_1 = {{(OUT_CREDIT_W - 1) {1'b0}}, 1'b1};
+  localparam [OUT_CREDIT_W-1:0] CREDIT_DOWN_1 = {OUT_CREDIT_W{1'b1}};
+  localparam [OUT_CREDIT_W-1:0] CREDIT_DOWN_2 = {{(OUT_CREDIT_W - 2) {1'b1}}, 2'b10};
+  localparam [OUT_CREDIT_W-1:0] CREDIT_DOWN_3 = {{(OUT_CREDIT_W - 2) {1'b1}}, 2'b01};
+  localparam [OUT_CREDIT_W-1:0] CREDIT_DOWN_4 = {{(OUT_CREDIT_W - 3) {1'b1}}, 3'b100};
 
   localparam [LEVEL_W-1:0] LEVEL_ONE = 1;
   localparam [LEVEL_W-1:0] LEVEL_NONE = 0;
@@ -328,45 +335,47 @@ module arbor_dwt_seq (
   wire [ROW_W-1:0] seq_rd_phys_row = seq_rd_row_q << seq_level_shift_q;
   wire [WCOL_W-1:0] seq_rd_phys_wcol = seq_rd_word_q << seq_level_shift_q;
 
-  // Pair index completed by a word: row pass, the even sample of word p
-  // completes pair p - 1; column pass, row i completes pair i / 2 - 1 (even
-  // i) or i / 2 (the last row, odd). One decrementer serves both.
-  wire [POS_W-1:0] seq_pair_base_s0 = seq_col_pass_q ? seq_rd_row_s0[ROW_W-1:1] : seq_rd_word_s0;
-  wire seq_pair_borrow_s0 = ~seq_col_pass_q | ~seq_rd_row_s0[0];
-  wire [POS_W-1:0] seq_pair_index_s0 = seq_pair_base_s0 - {{(POS_W - 1) {1'b0}}, seq_pair_borrow_s0};
+  // Pair index completed by the word on the port (stage s0): row pass, the
+  // even sample of word p completes pair p - 1; column pass, row i completes
+  // pair i / 2 - 1 (even i) or i / 2 (the last row, odd). One decrementer
+  // serves both.
+  wire [POS_W-1:0] seq_rd_pair_base = seq_col_pass_q ? seq_rd_row_s0[ROW_W-1:1] : seq_rd_word_s0;
+  wire seq_rd_pair_borrow = ~seq_col_pass_q | ~seq_rd_row_s0[0];
+  wire [POS_W-1:0] seq_rd_pair_index = seq_rd_pair_base - {{(POS_W - 1) {1'b0}}, seq_rd_pair_borrow};
 
   // ---------------------------------------------------------------------------
   // Engine outputs (stage s4): beats and write-back
   // ---------------------------------------------------------------------------
-  wire seq_pair_valid_s4 = seq_pair_tag_s4[PT_VALID];
-  // The whole context is kept for the bound checkers, which compare it with
-  // the engines' lift_ctx; the bands need only its parity.
+  // Fields of the stage-s4 tag: the pair the engines present in this cycle.
+  wire seq_pair_out_valid = seq_pair_tag_s4[PT_VALID];
+  // The whole context is kept for the bound memory checker, which compares
+  // it with the engines' lift_ctx; the bands need only its parity.
   /* verilator lint_off UNUSEDSIGNAL */
-  wire [CTX_W-1:0] seq_pair_ctx_s4 = seq_pair_tag_s4[PT_CTX+:CTX_W];
+  wire [CTX_W-1:0] seq_pair_out_ctx = seq_pair_tag_s4[PT_CTX+:CTX_W];
   /* verilator lint_on UNUSEDSIGNAL */
-  wire [ROW_W-1:0] seq_pair_row_s4 = seq_pair_tag_s4[PT_ROW+:ROW_W];
-  wire [POS_W-1:0] seq_pair_col_s4 = seq_pair_tag_s4[PT_COL+:POS_W];
+  wire [ROW_W-1:0] seq_pair_out_row = seq_pair_tag_s4[PT_ROW+:ROW_W];
+  wire [POS_W-1:0] seq_pair_out_col = seq_pair_tag_s4[PT_COL+:POS_W];
 
   // Even contexts are the low-pass columns (LL, LH), odd ones the high-pass
   // columns (HL, HH). The pass level only changes once the pipeline is empty.
-  assign seq_beat_lo_valid = seq_pair_valid_s4 & seq_pair_tag_s4[PT_LO_BEAT];
-  assign seq_beat_hi_valid = seq_pair_valid_s4 & seq_pair_tag_s4[PT_HI_BEAT];
-  assign seq_beat_band_lo = seq_pair_ctx_s4[0] ? BAND_HL : BAND_LL;
-  assign seq_beat_band_hi = seq_pair_ctx_s4[0] ? BAND_HH : BAND_LH;
+  assign seq_beat_lo_valid = seq_pair_out_valid & seq_pair_tag_s4[PT_LO_BEAT];
+  assign seq_beat_hi_valid = seq_pair_out_valid & seq_pair_tag_s4[PT_HI_BEAT];
+  assign seq_beat_band_lo = seq_pair_out_ctx[0] ? BAND_HL : BAND_LL;
+  assign seq_beat_band_hi = seq_pair_out_ctx[0] ? BAND_HH : BAND_LH;
   assign seq_beat_level = seq_pass_level_q;
-  assign seq_beat_row = seq_pair_row_s4[POS_W-1:0];
-  assign seq_beat_col = seq_pair_col_s4;
-  assign seq_beat_last = seq_pair_valid_s4 & seq_pair_tag_s4[PT_FINAL];
+  assign seq_beat_row = seq_pair_out_row[POS_W-1:0];
+  assign seq_beat_col = seq_pair_out_col;
+  assign seq_beat_last = seq_pair_out_valid & seq_pair_tag_s4[PT_FINAL];
 
   // Row pass: pair n of row i goes to level word (i, n) as {H, L}. Column
   // pass: LL of columns 4g and 4g + 2 at output row n go to level word
   // (2n, 2g), column 4g in the low half.
-  wire seq_wr_now = seq_pair_valid_s4 & seq_pair_tag_s4[PT_WRITE];
-  wire seq_wr_hold_ll = seq_pair_valid_s4 & seq_pair_tag_s4[PT_HOLD_LL];
-  wire [ROW_W-1:0] seq_wr_row = seq_col_pass_q ? {seq_pair_row_s4[ROW_W-2:0], 1'b0}
-      : seq_pair_row_s4;
-  wire [WCOL_W-1:0] seq_wr_word = seq_col_pass_q ? {seq_pair_col_s4[POS_W-1:1], 1'b0}
-      : seq_pair_col_s4;
+  wire seq_wr_now = seq_pair_out_valid & seq_pair_tag_s4[PT_WRITE];
+  wire seq_wr_hold_ll = seq_pair_out_valid & seq_pair_tag_s4[PT_HOLD_LL];
+  wire [ROW_W-1:0] seq_wr_row = seq_col_pass_q ? {seq_pair_out_row[ROW_W-2:0], 1'b0}
+      : seq_pair_out_row;
+  wire [WCOL_W-1:0] seq_wr_word = seq_col_pass_q ? {seq_pair_out_col[POS_W-1:1], 1'b0}
+      : seq_pair_out_col;
   wire [ROW_W-1:0] seq_wr_phys_row = seq_wr_row << seq_level_shift_q;
   wire [WCOL_W-1:0] seq_wr_phys_wcol = seq_wr_word << seq_level_shift_q;
   wire [MEM_ADDR_W-1:0] seq_wr_addr = {seq_wr_phys_row, seq_wr_phys_wcol};
@@ -386,10 +395,11 @@ module arbor_dwt_seq (
   endgenerate
 
   // Empty pipeline: no read in flight, no pair still to come from the
-  // engines, no write waiting. A beat in s4 enters the FIFO at the end of
-  // this cycle, the same edge at which the pass registers it is decoded with
-  // may change; a write on the port is performed at that edge, before any
-  // read of the next pass can reach the port.
+  // engines, no write waiting. A beat in s4 is taken by the output unit's
+  // input register at the end of this cycle, the same edge at which the pass
+  // registers it is decoded with may change; a write on the port is
+  // performed at that edge, before any read of the next pass can reach the
+  // port.
   wire seq_pipe_busy = seq_rd_valid_s0 | seq_rd_valid_s1 | seq_rd_valid_s2
       | seq_pair_tag_s0[PT_VALID] | seq_pair_tag_s1[PT_VALID] | seq_pair_tag_s2[PT_VALID]
       | seq_pair_tag_s3[PT_VALID] | seq_wr_now | seq_wbuf_valid_q;
@@ -414,39 +424,62 @@ module arbor_dwt_seq (
     seq_state_d = seq_state_q;
     case (seq_state_q)
       ST_IDLE: begin
-        if (regs_start) seq_state_d = ST_BOUND_WAIT;
+        if (regs_start) begin
+          seq_state_d = ST_BOUND_WAIT;
+        end
       end
       ST_BOUND_CHECK: begin
-        if (regs_pending) seq_state_d = ST_BOUND_WAIT;
-        else seq_state_d = cfg_act_enable ? ST_LOAD : ST_IDLE;
+        if (regs_pending) begin
+          seq_state_d = ST_BOUND_WAIT;
+        end else begin
+          seq_state_d = cfg_act_enable ? ST_LOAD : ST_IDLE;
+        end
       end
       ST_BOUND_WAIT: begin
-        if (cfg_done) seq_state_d = seq_tile_start ? ST_LOAD : ST_IDLE;
+        if (cfg_done) begin
+          seq_state_d = seq_tile_start ? ST_LOAD : ST_IDLE;
+        end
       end
       ST_LOAD: begin
-        if (ing_short_err || ing_long_err || ing_abort_taken) seq_state_d = ST_MARK;
-        else if (ing_load_done) seq_state_d = regs_abort ? ST_MARK : ST_ROW;
+        if (ing_short_err || ing_long_err || ing_abort_taken) begin
+          seq_state_d = ST_MARK;
+        end else if (ing_load_done) begin
+          seq_state_d = regs_abort ? ST_MARK : ST_ROW;
+        end
       end
       ST_DISCARD: begin
-        if (ing_discard_done) seq_state_d = ST_BOUND_CHECK;
+        if (ing_discard_done) begin
+          seq_state_d = ST_BOUND_CHECK;
+        end
       end
       ST_ROW, ST_COL: begin
-        if (regs_abort) seq_state_d = ST_FLUSH;
-        else if (seq_rd_issue && seq_rd_last_read) seq_state_d = ST_DRAIN;
+        if (regs_abort) begin
+          seq_state_d = ST_FLUSH;
+        end else if (seq_rd_issue && seq_rd_last_read) begin
+          seq_state_d = ST_DRAIN;
+        end
       end
       ST_DRAIN: begin
         // After the last read of the tile the tile is still in flight until
-        // its final beat enters the FIFO: an ABORT then lets the whole tile
-        // out and still ends it with a marker.
-        if (regs_abort) seq_state_d = ST_FLUSH;
-        else if (!seq_pipe_busy) begin
-          if (!seq_col_pass_q) seq_state_d = ST_COL;
-          else if (!seq_last_level) seq_state_d = ST_ROW;
-          else seq_state_d = ST_BOUND_CHECK;
+        // its final beat is handed to the output unit (the tag in s4): an
+        // ABORT up to that cycle lets the whole tile out and still ends it
+        // with a marker.
+        if (regs_abort) begin
+          seq_state_d = ST_FLUSH;
+        end else if (!seq_pipe_busy) begin
+          if (!seq_col_pass_q) begin
+            seq_state_d = ST_COL;
+          end else if (!seq_last_level) begin
+            seq_state_d = ST_ROW;
+          end else begin
+            seq_state_d = ST_BOUND_CHECK;
+          end
         end
       end
       ST_FLUSH: begin
-        if (!seq_pipe_busy) seq_state_d = ST_MARK;
+        if (!seq_pipe_busy) begin
+          seq_state_d = ST_MARK;
+        end
       end
       ST_MARK: begin
         // Leave in the cycle the marker pulse is out.
@@ -493,7 +526,9 @@ module arbor_dwt_seq (
       // done by the register unit in the START write.
       seq_cfg_req <= seq_cfg_req_d;
       seq_pending_clr <= seq_cfg_req_d & (seq_state_q == ST_BOUND_CHECK);
-      if (seq_cfg_req_d) seq_start_check_q <= (seq_state_q == ST_IDLE);
+      if (seq_cfg_req_d) begin
+        seq_start_check_q <= (seq_state_q == ST_IDLE);
+      end
       seq_ing_start <= seq_tile_start;
       // The port is the sequencer's from ing_load_done (the ingest drives
       // no access from that cycle) until the passes are over.
@@ -597,10 +632,24 @@ module arbor_dwt_seq (
   // ---------------------------------------------------------------------------
   wire [2:0] seq_credit_take = seq_rd_issue ? seq_rd_beats : seq_mark_send ? BEATS_MARKER
       : BEATS_NONE;
-  // Both operands of the change are decoded control bits (pop 0 or 1, take
-  // 0, 1, 3 or 4), so it folds into a small table ahead of the one adder.
-  wire [OUT_CREDIT_W-1:0] seq_credit_change = {{(OUT_CREDIT_W - 1) {1'b0}}, out_pop}
-      - {{(OUT_CREDIT_W - 3) {1'b0}}, seq_credit_take};
+  // Change of the count in this cycle, one credit back on out_pop less the
+  // 0, 1, 3 or 4 taken, as a table of two's-complement constants, so that
+  // the update is the one adder of its stage.
+  reg [OUT_CREDIT_W-1:0] seq_credit_step;
+
+  always @(*) begin
+    case ({
+      seq_credit_take, out_pop
+    })
+      {BEATS_NONE, 1'b1} : seq_credit_step = CREDIT_UP_1;
+      {BEATS_MARKER, 1'b0} : seq_credit_step = CREDIT_DOWN_1;
+      {BEATS_BELOW_LAST, 1'b1} : seq_credit_step = CREDIT_DOWN_2;
+      {BEATS_BELOW_LAST, 1'b0}, {BEATS_AT_LAST, 1'b1} : seq_credit_step = CREDIT_DOWN_3;
+      {BEATS_AT_LAST, 1'b0} : seq_credit_step = CREDIT_DOWN_4;
+      // Nothing taken and no credit back, or a marker's credit and a pop.
+      default: seq_credit_step = CREDIT_KEEP;
+    endcase
+  end
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -608,7 +657,7 @@ module arbor_dwt_seq (
       seq_credit_read_ok_q <= (CREDIT_FULL >= CREDIT_READ_MIN);
       seq_credit_mark_ok_q <= (CREDIT_FULL != {OUT_CREDIT_W{1'b0}});
     end else begin
-      seq_credit_q <= seq_credit_q + seq_credit_change;
+      seq_credit_q <= seq_credit_q + seq_credit_step;
       seq_credit_read_ok_q <= (seq_credit_q >= CREDIT_READ_MIN);
       seq_credit_mark_ok_q <= (seq_credit_q != {OUT_CREDIT_W{1'b0}});
     end
@@ -663,7 +712,7 @@ module arbor_dwt_seq (
       seq_rd_line_end_s1 <= seq_rd_line_end_s0;
       seq_rd_pair_row_s1 <= seq_rd_pair_row_s0;
       seq_rd_final_s1 <= seq_rd_final_s0;
-      seq_rd_pair_s1 <= seq_pair_index_s0;
+      seq_rd_pair_s1 <= seq_rd_pair_index;
       seq_rd_valid_s2 <= seq_rd_valid_s1;
       seq_rd_row_s2 <= seq_rd_row_s1;
       seq_rd_word_s2 <= seq_rd_word_s1;
@@ -678,12 +727,15 @@ module arbor_dwt_seq (
   // SRAM read data is registered before any logic; the word is held while
   // its two samples go out (the next word arrives two cycles later).
   always @(posedge clk) begin
-    if (seq_rd_valid_s1) seq_rd_data_s2 <= mem_rdata;
+    if (seq_rd_valid_s1) begin
+      seq_rd_data_s2 <= mem_rdata;
+    end
   end
 
-  // Column pass: the pair index n is the subband row, in the row field.
-  wire [ROW_W-1:0] seq_rd_pair_wide_s1 = {1'b0, seq_rd_pair_s1};
-  wire [ROW_W-1:0] seq_rd_pair_wide_s2 = {1'b0, seq_rd_pair_s2};
+  // Column pass: the pair index n is the subband row, in the row field; for
+  // the even sample (word in s1) and for the odd sample (word in s2).
+  wire [ROW_W-1:0] seq_even_pair_row = {1'b0, seq_rd_pair_s1};
+  wire [ROW_W-1:0] seq_odd_pair_row = {1'b0, seq_rd_pair_s2};
 
   // The sample of the next cycle: the even half of the word in s1 (it is in
   // s2 next cycle), else the odd half of the word in s2. Reads are at least
@@ -718,7 +770,7 @@ module arbor_dwt_seq (
           1'b1,
           1'b0,
           seq_lift_ctx_d,
-          seq_rd_pair_wide_s1,
+          seq_even_pair_row,
           seq_rd_word_s1
         );
       end else begin
@@ -751,7 +803,7 @@ module arbor_dwt_seq (
           1'b1,
           seq_rd_final_s2,
           seq_lift_ctx_d,
-          seq_rd_pair_wide_s2,
+          seq_odd_pair_row,
           seq_rd_word_s2
         );
       end else begin
@@ -825,7 +877,9 @@ module arbor_dwt_seq (
       if (!seq_read_slot_q) begin
         seq_mem_ce <= seq_rd_issue;
         seq_mem_we <= 1'b0;
-        if (seq_rd_issue) seq_mem_addr <= {seq_rd_phys_row, seq_rd_phys_wcol};
+        if (seq_rd_issue) begin
+          seq_mem_addr <= {seq_rd_phys_row, seq_rd_phys_wcol};
+        end
         if (seq_wr_now) begin
           seq_wbuf_valid_q <= 1'b1;
           seq_wbuf_addr_q  <= seq_wr_addr;
@@ -837,7 +891,9 @@ module arbor_dwt_seq (
           seq_mem_addr <= seq_wbuf_addr_q;
           // A write presented now takes the buffer just emptied.
           seq_wbuf_valid_q <= seq_wr_now;
-          if (seq_wr_now) seq_wbuf_addr_q <= seq_wr_addr;
+          if (seq_wr_now) begin
+            seq_wbuf_addr_q <= seq_wr_addr;
+          end
         end else if (seq_wr_now) begin
           seq_mem_addr <= seq_wr_addr;
         end
@@ -848,12 +904,18 @@ module arbor_dwt_seq (
   // Write data and the LL half word: datapath, only used under the flags
   // above.
   always @(posedge clk) begin
-    if (seq_wr_hold_ll) seq_ll_hold_q <= lift_lo;
+    if (seq_wr_hold_ll) begin
+      seq_ll_hold_q <= lift_lo;
+    end
     if (!seq_read_slot_q) begin
-      if (seq_wr_now) seq_wbuf_data_q <= seq_wr_data;
+      if (seq_wr_now) begin
+        seq_wbuf_data_q <= seq_wr_data;
+      end
     end else if (seq_wbuf_valid_q) begin
       seq_mem_wdata <= seq_wbuf_data_q;
-      if (seq_wr_now) seq_wbuf_data_q <= seq_wr_data;
+      if (seq_wr_now) begin
+        seq_wbuf_data_q <= seq_wr_data;
+      end
     end else if (seq_wr_now) begin
       seq_mem_wdata <= seq_wr_data;
     end

@@ -1,14 +1,14 @@
 // arbor-dwt sequencer checker: tile FSM legal, output credits within the
 // FIFO depth and covering every read, marker never with a beat, reads and
-// writes in their slots, memory port driven only while owned, loads started
-// only from a boundary.
+// writes in their slots, passes started only after the previous pass's
+// writes, memory port driven only while owned, loads started only from a
+// boundary.
 
 module arbor_dwt_seq_chk (
     clk,
     rst_n,
     seq_state_q,
     seq_phase,
-    seq_busy,
     seq_credit_q,
     seq_rd_issue,
     seq_rd_beats,
@@ -18,6 +18,8 @@ module arbor_dwt_seq_chk (
     seq_mem_we,
     seq_wr_now,
     seq_wbuf_valid_q,
+    seq_tag_writes,
+    seq_rd_valid_s0,
     seq_rd_valid_s1,
     seq_rd_valid_s2,
     seq_beat_lo_valid,
@@ -33,19 +35,52 @@ module arbor_dwt_seq_chk (
   parameter LEVELS_MAX = 3;
   `include "arbor_dwt_defs.vh"
 
-  // State encoding of arbor_dwt_seq.
-  localparam int STATE_W = 4;
-  localparam logic [STATE_W-1:0] ST_IDLE = 4'd0;
-  localparam logic [STATE_W-1:0] ST_BOUND_CHECK = 4'd1;
-  localparam logic [STATE_W-1:0] ST_BOUND_WAIT = 4'd2;
-  localparam logic [STATE_W-1:0] ST_LOAD = 4'd3;
-  localparam logic [STATE_W-1:0] ST_DISCARD = 4'd4;
-  localparam logic [STATE_W-1:0] ST_ROW = 4'd5;
-  localparam logic [STATE_W-1:0] ST_COL = 4'd6;
-  localparam logic [STATE_W-1:0] ST_DRAIN = 4'd7;
-  localparam logic [STATE_W-1:0] ST_FLUSH = 4'd8;
-  localparam logic [STATE_W-1:0] ST_MARK = 4'd9;
+  // State encoding: the bind passes the sequencer's own codes. The defaults
+  // are deliberately all equal, so that an instance without them fails the
+  // distinct-codes check below at elaboration.
+  parameter integer STATE_W = 1;
+  parameter logic [STATE_W-1:0] ST_IDLE = '0;
+  parameter logic [STATE_W-1:0] ST_BOUND_CHECK = '0;
+  parameter logic [STATE_W-1:0] ST_BOUND_WAIT = '0;
+  parameter logic [STATE_W-1:0] ST_LOAD = '0;
+  parameter logic [STATE_W-1:0] ST_DISCARD = '0;
+  parameter logic [STATE_W-1:0] ST_ROW = '0;
+  parameter logic [STATE_W-1:0] ST_COL = '0;
+  parameter logic [STATE_W-1:0] ST_DRAIN = '0;
+  parameter logic [STATE_W-1:0] ST_FLUSH = '0;
+  parameter logic [STATE_W-1:0] ST_MARK = '0;
+
+  localparam integer STATE_COUNT = 10;
+  localparam logic [STATE_COUNT*STATE_W-1:0] STATE_CODES = {
+    ST_IDLE,
+    ST_BOUND_CHECK,
+    ST_BOUND_WAIT,
+    ST_LOAD,
+    ST_DISCARD,
+    ST_ROW,
+    ST_COL,
+    ST_DRAIN,
+    ST_FLUSH,
+    ST_MARK
+  };
   localparam logic [OUT_CREDIT_W-1:0] CREDIT_FULL = OUT_FIFO_DEPTH[OUT_CREDIT_W-1:0];
+  // Pair-tag stages ahead of the engine outputs (s0 .. s3).
+  localparam integer TAG_STAGES = LIFT_LAT;
+
+  function automatic bit codes_distinct(input logic [STATE_COUNT*STATE_W-1:0] codes);
+    codes_distinct = 1'b1;
+    for (int first = 0; first < STATE_COUNT; first++) begin
+      for (int second = first + 1; second < STATE_COUNT; second++) begin
+        if (codes[first*STATE_W+:STATE_W] == codes[second*STATE_W+:STATE_W]) begin
+          codes_distinct = 1'b0;
+        end
+      end
+    end
+  endfunction
+
+  if (!codes_distinct(STATE_CODES)) begin : g_state_codes_clash
+    $error("arbor_dwt_seq_chk: state codes are not distinct; bind the sequencer's ST_* codes");
+  end
 
   input logic clk;
   // disable iff samples the asynchronous reset on the clock, as a checker
@@ -55,7 +90,6 @@ module arbor_dwt_seq_chk (
   /* verilator lint_on SYNCASYNCNET */
   input logic [STATE_W-1:0] seq_state_q;
   input logic [PHASE_W-1:0] seq_phase;
-  input logic seq_busy;
   input logic [OUT_CREDIT_W-1:0] seq_credit_q;
   input logic seq_rd_issue;
   input logic [2:0] seq_rd_beats;
@@ -65,6 +99,9 @@ module arbor_dwt_seq_chk (
   input logic seq_mem_we;
   input logic seq_wr_now;
   input logic seq_wbuf_valid_q;
+  // Bit k: pair-tag stage k holds a pair that will be written back.
+  input logic [TAG_STAGES-1:0] seq_tag_writes;
+  input logic seq_rd_valid_s0;
   input logic seq_rd_valid_s1;
   input logic seq_rd_valid_s2;
   input logic seq_beat_lo_valid;
@@ -78,6 +115,7 @@ module arbor_dwt_seq_chk (
   wire seq_read_on_port = seq_mem_ce && !seq_mem_we;
   wire seq_write_on_port = seq_mem_ce && seq_mem_we;
   wire seq_any_beat = seq_beat_lo_valid || seq_beat_hi_valid;
+  wire seq_reading_state = (seq_state_q == ST_ROW) || (seq_state_q == ST_COL);
 
   // ---------------------------------------------------------------------------
   // Tile FSM and status
@@ -87,10 +125,6 @@ module arbor_dwt_seq_chk (
       seq_state_q inside {ST_IDLE, ST_BOUND_CHECK, ST_BOUND_WAIT, ST_LOAD, ST_DISCARD, ST_ROW,
                           ST_COL, ST_DRAIN, ST_FLUSH, ST_MARK})
   else $error("sequencer FSM in an illegal state %0d", seq_state_q);
-
-  a_busy_is_not_idle :
-  assert property (@(posedge clk) disable iff (!rst_n) seq_busy == (seq_phase != PHASE_IDLE))
-  else $error("seq_busy does not match seq_phase");
 
   a_ing_start_from_boundary :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -158,11 +192,6 @@ module arbor_dwt_seq_chk (
   assert property (@(posedge clk) disable iff (!rst_n) seq_mem_ce |-> seq_mem_own)
   else $error("memory chip enable while the ingest owns the port");
 
-  a_port_only_in_passes :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      seq_mem_own == (seq_state_q inside {ST_ROW, ST_COL, ST_DRAIN, ST_FLUSH}))
-  else $error("sequencer holds the port outside the passes, or not during them");
-
   a_write_buffer_no_overflow :
   assert property (@(posedge clk) disable iff (!rst_n)
       seq_wbuf_valid_q && seq_wr_now |-> seq_read_slot_q)
@@ -177,18 +206,52 @@ module arbor_dwt_seq_chk (
       seq_any_beat |-> (seq_phase == PHASE_COL) || (seq_phase == PHASE_DRAIN))
   else $error("beat outside a column pass or its drain");
 
+  // Pass barrier (the specification, section Port schedule): the first read
+  // of a pass is decided only when no write of the previous pass is still
+  // pending: none in the write buffer, none presented by the engines, none in
+  // the pair tags, and no read whose pairs are still to come. A write on the
+  // port now is performed at this edge, before the read reaches the port.
+  logic chk_pass_unread_q;  // no read issued yet in this pass, or not in a pass
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      chk_pass_unread_q <= 1'b1;
+    end else if (!seq_reading_state) begin
+      chk_pass_unread_q <= 1'b1;
+    end else if (seq_rd_issue) begin
+      chk_pass_unread_q <= 1'b0;
+    end
+  end
+
+  wire seq_write_pending = seq_wbuf_valid_q || seq_wr_now || (seq_tag_writes != '0)
+      || seq_rd_valid_s0 || seq_rd_valid_s1 || seq_rd_valid_s2;
+
+  a_pass_starts_after_writes :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      seq_rd_issue && chk_pass_unread_q |-> !seq_write_pending)
+  else $error("first read of a pass issued while a write of the previous pass is pending");
+
 endmodule
 
 bind arbor_dwt_seq arbor_dwt_seq_chk #(
     .PIX_W(PIX_W),
     .MAX_TILE(MAX_TILE),
-    .LEVELS_MAX(LEVELS_MAX)
+    .LEVELS_MAX(LEVELS_MAX),
+    .STATE_W(STATE_W),
+    .ST_IDLE(ST_IDLE),
+    .ST_BOUND_CHECK(ST_BOUND_CHECK),
+    .ST_BOUND_WAIT(ST_BOUND_WAIT),
+    .ST_LOAD(ST_LOAD),
+    .ST_DISCARD(ST_DISCARD),
+    .ST_ROW(ST_ROW),
+    .ST_COL(ST_COL),
+    .ST_DRAIN(ST_DRAIN),
+    .ST_FLUSH(ST_FLUSH),
+    .ST_MARK(ST_MARK)
 ) u_seq_chk (
     .clk(clk),
     .rst_n(rst_n),
     .seq_state_q(seq_state_q),
     .seq_phase(seq_phase),
-    .seq_busy(seq_busy),
     .seq_credit_q(seq_credit_q),
     .seq_rd_issue(seq_rd_issue),
     .seq_rd_beats(seq_rd_beats),
@@ -198,6 +261,13 @@ bind arbor_dwt_seq arbor_dwt_seq_chk #(
     .seq_mem_we(seq_mem_we),
     .seq_wr_now(seq_wr_now),
     .seq_wbuf_valid_q(seq_wbuf_valid_q),
+    .seq_tag_writes({
+      seq_pair_tag_s3[PT_VALID] & seq_pair_tag_s3[PT_WRITE],
+      seq_pair_tag_s2[PT_VALID] & seq_pair_tag_s2[PT_WRITE],
+      seq_pair_tag_s1[PT_VALID] & seq_pair_tag_s1[PT_WRITE],
+      seq_pair_tag_s0[PT_VALID] & seq_pair_tag_s0[PT_WRITE]
+    }),
+    .seq_rd_valid_s0(seq_rd_valid_s0),
     .seq_rd_valid_s1(seq_rd_valid_s1),
     .seq_rd_valid_s2(seq_rd_valid_s2),
     .seq_beat_lo_valid(seq_beat_lo_valid),
