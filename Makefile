@@ -15,7 +15,7 @@ JOBS ?= $(shell nproc)
 PYTEST ?= python3 -m pytest
 export ARBOR_BUILD := $(abspath $(BUILD))
 
-.PHONY: all lint lint-verilator lint-slang lint-format elab test coverage clean
+.PHONY: all lint lint-verilator lint-slang lint-format elab test coverage formal clean
 
 all: lint elab test
 
@@ -78,6 +78,11 @@ coverage:
 	rm -rf $(COV_BUILD)
 	ARBOR_BUILD=$(COV_BUILD) ARBOR_COVERAGE=1 $(PYTEST) -n $(JOBS) -q -rfEX tests/unit tests/top
 	ARBOR_BUILD=$(COV_BUILD) python3 tests/cover/report.py
+
+# SymbiYosys proofs of the key control properties (tests/formal); any task
+# that is not PASS (failed, undecided, timed out, missing) fails.
+formal:
+	FORMAL_BUILD=$(abspath $(BUILD))/formal FORMAL_JOBS=$(JOBS) tests/formal/run.sh
 
 clean:
 	rm -rf $(BUILD)
