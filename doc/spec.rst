@@ -281,7 +281,7 @@ Boundary timing
 ---------------
 
 A tile boundary starts when the final pass of a tile has written its last
-word and its last beat has entered the output FIFO (or when an aborted or
+word and its last beat has been handed to the output unit (or when an aborted or
 discarded tile has sent its marker). If PENDING is set the boundary asks cfg
 to validate the shadow set (CFG_LAT = 2 cycles), then freezes the active set
 into the tile descriptor and enters LOAD. The descriptor (log2 width, log2
@@ -910,11 +910,13 @@ arbor_dwt_ingest_chk pixel handshake; no write while idle; one end event
                      per tile
 arbor_dwt_seq_chk    FSM in a legal state; credits never above the FIFO
                      depth; marker never with a beat; reads and writes in
-                     their slots
+                     their slots; no pass starts with a write pending
 arbor_dwt_out_chk    FIFO never written when full; coefficient handshake;
                      beats leave in order with their data (reference queue)
 arbor_dwt_mem_chk    one owner drives the memory port; engine outputs agree
-                     with the sequencer's tags
+                     with the sequencer's tags; credits conserved (credits,
+                     reserved beats, FIFO count and returns add up to the
+                     FIFO depth)
 ==================== =======================================================
 
 Each checker file in ``rtl/chk`` ends with the ``bind`` statement that

@@ -15,7 +15,8 @@ from cocotb_tools.runner import get_runner
 from filelock import FileLock
 
 REPO = Path(__file__).resolve().parents[2]
-RTL = REPO / "rtl"
+# ARBOR_RTL points the builds at another copy of the design (the mutants run).
+RTL = Path(os.environ.get("ARBOR_RTL", REPO / "rtl"))
 BUILD = Path(os.environ.get("ARBOR_BUILD", REPO / "build")) / "sim"
 
 # Random initial state is compiled in everywhere; a run chooses it with
@@ -117,7 +118,11 @@ def run(build_dir, toplevel, test_module, testcase, seed=1, plusargs=(), extra_e
     coverage_data = test_dir / COVERAGE_FILE
     if COVERAGE:
         coverage_data.unlink(missing_ok=True)
-        plusargs = [*plusargs, f"+verilator+coverage+file+{coverage_data}"]
+        # Coverage counts what the tests reach after reset: a random state
+        # before reset would reach branches no operation can, so coverage
+        # runs start from zeros (the ordinary runs keep the random state).
+        plusargs = [arg for arg in plusargs if not arg.startswith("+verilator+rand+reset+")]
+        plusargs = [*plusargs, "+verilator+rand+reset+0", f"+verilator+coverage+file+{coverage_data}"]
     env = {"PYTHONPATH": os.pathsep.join([str(REPO / "tests"), os.environ.get("PYTHONPATH", "")])}
     env.update(extra_env or {})
     runner = get_runner("verilator")
