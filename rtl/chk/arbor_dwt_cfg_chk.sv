@@ -148,25 +148,31 @@ module arbor_dwt_cfg_chk (
   // an asynchronous reset; that mix is intended in a checker.
   /* verilator lint_off SYNCASYNCNET */
 
+  a_reject_with_done :
   assert property (@(posedge clk) disable iff (!rst_n) cfg_reject |-> cfg_done)
   else $error("cfg: reject without done");
 
   // Both ways: a done for every request, and none without one.
+  a_done_after_request :
   assert property (@(posedge clk) disable iff (!rst_n) cfg_done == cfg_chk_req_due)
   else $error("cfg: done not exactly CFG_LAT cycles after a request");
 
+  a_reject_iff_illegal :
   assert property (@(posedge clk) disable iff (!rst_n)
       cfg_reject == (cfg_chk_req_due && cfg_chk_illegal_q[CFG_LAT-1]))
   else $error("cfg: reject differs from the validation rules for the sampled shadow set");
 
+  a_active_is_requested :
   assert property (@(posedge clk) disable iff (!rst_n)
       cfg_accept |-> (cfg_act_shd_set == cfg_chk_shd_set_q[CFG_LAT-1]))
   else $error("cfg: accepted active set differs from the sampled shadow set");
 
+  a_active_changes_on_accept :
   assert property (@(posedge clk) disable iff (!rst_n) !cfg_accept |-> $stable(cfg_act_set))
   else $error("cfg: active set changed without an accepted validation");
 
   // The active set, reset value included, always obeys the validation rules.
+  a_active_legal :
   assert property (@(posedge clk) disable iff (!rst_n)
       LEVELS_LEGAL[cfg_act_levels] && LOG2_LEGAL[cfg_act_log2w] && LOG2_LEGAL[cfg_act_log2h]
       && {1'b0, cfg_act_log2w} > cfg_act_levels_ext && {1'b0, cfg_act_log2h} > cfg_act_levels_ext

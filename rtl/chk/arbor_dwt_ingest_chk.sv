@@ -1,7 +1,8 @@
 // arbor-dwt ingest checker: pixel handshake, pix_ready and memory writes only
-// while a tile or a discard is open, pix_ready from the cycle after a start,
-// ABORT taken only once a pixel of the tile is in, and exactly one end event
-// per started tile. Tile and discard state are tracked from the ports alone.
+// while a tile or a discard is open and never in the idle state, idle once
+// both have ended, pix_ready from the cycle after a start, ABORT taken only
+// once a pixel of the tile is in, and exactly one end event per started tile.
+// Tile and discard state are tracked from the ports alone.
 
 module arbor_dwt_ingest_chk (
     clk,
@@ -18,7 +19,8 @@ module arbor_dwt_ingest_chk (
     ing_abort_taken,
     ing_discard_done,
     ing_mem_ce,
-    ing_mem_we
+    ing_mem_we,
+    ing_idle
 );
   parameter PIX_W = 8;
   parameter MAX_TILE = 64;
@@ -44,6 +46,9 @@ module arbor_dwt_ingest_chk (
   input logic ing_discard_done;
   input logic ing_mem_ce;
   input logic ing_mem_we;
+  // The ingest FSM is in its idle state (decoded in the bind, with the
+  // unit's own state code).
+  input logic ing_idle;
 
   // The source must hold the pixel stream to the handshake rule; checking it
   // here catches a misbehaving pixel source or testbench.
@@ -157,10 +162,34 @@ module arbor_dwt_ingest_chk (
   assert property (@(posedge clk) disable iff (!rst_n) ing_mem_we |-> ing_mem_ce)
   else $error("ing_mem_we without ing_mem_ce");
 
+  // The ingest only stores pixels: every access is a write.
+  ing_access_is_write :
+  assert property (@(posedge clk) disable iff (!rst_n) ing_mem_ce |-> ing_mem_we)
+  else $error("ingest memory read");
+
+  // The ingest's own state against the tile and discard seen at the ports:
+  // in the idle state it neither asks for pixels nor writes, and once its
+  // tile and any discard have ended it is idle, not left waiting for pixels
+  // it no longer asks for.
+  ing_ready_low_when_idle :
+  assert property (@(posedge clk) disable iff (!rst_n) pix_ready |-> !ing_idle)
+  else $error("pix_ready high in the ingest's idle state");
+
+  ing_no_write_when_idle :
+  assert property (@(posedge clk) disable iff (!rst_n) ing_mem_ce |-> !ing_idle)
+  else $error("ingest memory write in its idle state");
+
+  ing_idle_when_closed :
+  assert property (@(posedge clk) disable iff (!rst_n) chk_tile_open_q || chk_discard_q || ing_idle)
+  else $error("ingest not idle although its tile and any discard have ended");
+
 endmodule
 
 bind arbor_dwt_ingest arbor_dwt_ingest_chk #(
     .PIX_W(PIX_W),
     .MAX_TILE(MAX_TILE),
     .LEVELS_MAX(LEVELS_MAX)
-) u_ingest_chk (.*);
+) u_ingest_chk (
+    .*,
+    .ing_idle(ing_state_q == ING_IDLE)
+);

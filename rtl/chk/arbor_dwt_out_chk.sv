@@ -1,8 +1,8 @@
-// arbor-dwt output unit checker: FIFO never written beyond its depth, abort
-// marker never with a beat at the unit's inputs, every beat leaving in the
-// order and with the data it entered (against a reference queue),
-// coefficient handshake, beat format on the stream and the transfer events
-// returned to the sequencer and the registers.
+// arbor-dwt output unit checker: FIFO never written beyond its depth and its
+// pointers the count apart, no marker with a beat at the inputs, every beat
+// leaving in order with the data it entered (reference queue), coefficient
+// handshake and beat format, and the transfer events returned to the
+// sequencer and the registers.
 module arbor_dwt_out_chk (
     clk,
     rst_n,
@@ -32,7 +32,9 @@ module arbor_dwt_out_chk (
     out_tile_done,
     out_abort_done,
     out_count_q,
-    out_write_count
+    out_write_count,
+    out_wr_ptr_q,
+    out_rd_ptr_q
 );
   parameter PIX_W = 8;
   parameter MAX_TILE = 64;
@@ -41,6 +43,7 @@ module arbor_dwt_out_chk (
 
   localparam integer DATA_W = LANES * COEF_W;
   localparam integer BEAT_W = DATA_W + LANES + LEVEL_W + 2 + 2 * POS_W + 2;
+  localparam integer FIFO_PTR_W = $clog2(OUT_FIFO_DEPTH);
 
   input wire clk;
   input wire rst_n;
@@ -71,6 +74,8 @@ module arbor_dwt_out_chk (
   input wire out_abort_done;
   input wire [OUT_CREDIT_W-1:0] out_count_q;
   input wire [1:0] out_write_count;
+  input wire [FIFO_PTR_W-1:0] out_wr_ptr_q;
+  input wire [FIFO_PTR_W-1:0] out_rd_ptr_q;
 
   localparam [OUT_CREDIT_W:0] FIFO_DEPTH_BEATS = OUT_FIFO_DEPTH[OUT_CREDIT_W:0];
 
@@ -87,6 +92,15 @@ module arbor_dwt_out_chk (
   a_fifo_no_overflow :
   assert property (@(posedge clk) disable iff (!rst_n) fill_after_write <= FIFO_DEPTH_BEATS)
   else $error("output FIFO written beyond its depth of %0d beats", OUT_FIFO_DEPTH);
+
+  // The write pointer leads the read pointer by the occupancy, modulo the
+  // depth (a full FIFO has equal pointers and a count of OUT_FIFO_DEPTH).
+  wire [FIFO_PTR_W-1:0] chk_ptr_distance = out_wr_ptr_q - out_rd_ptr_q;
+
+  a_pointers_count_apart :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      chk_ptr_distance == out_count_q[FIFO_PTR_W-1:0])
+  else $error("FIFO pointers %0d apart, count %0d", chk_ptr_distance, out_count_q);
 
   a_valid_when_not_empty :
   assert property (@(posedge clk) disable iff (!rst_n) coef_valid == (out_count_q != 0))
@@ -304,5 +318,7 @@ bind arbor_dwt_out arbor_dwt_out_chk #(
     .out_tile_done(out_tile_done),
     .out_abort_done(out_abort_done),
     .out_count_q(out_count_q),
-    .out_write_count(out_write_count)
+    .out_write_count(out_write_count),
+    .out_wr_ptr_q(out_wr_ptr_q),
+    .out_rd_ptr_q(out_rd_ptr_q)
 );

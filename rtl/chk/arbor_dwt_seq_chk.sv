@@ -1,8 +1,8 @@
-// arbor-dwt sequencer checker: tile FSM legal, output credits within the
-// FIFO depth and covering every read, marker never with a beat, reads and
-// writes in their slots, passes started only after the previous pass's
-// writes, memory port driven only while owned, loads started only from a
-// boundary.
+// arbor-dwt sequencer checker: tile FSM legal; output credits within the
+// FIFO depth, never more taken than free, reserved exactly for the beats in
+// the pipeline and covering every read; marker never with a beat; reads and
+// writes in their slots; passes started after the previous pass's writes;
+// memory port driven only while owned; loads started only from a boundary.
 
 module arbor_dwt_seq_chk (
     clk,
@@ -12,6 +12,7 @@ module arbor_dwt_seq_chk (
     seq_credit_q,
     seq_rd_issue,
     seq_rd_beats,
+    seq_mark_send,
     seq_read_slot_q,
     seq_mem_own,
     seq_mem_ce,
@@ -22,6 +23,13 @@ module arbor_dwt_seq_chk (
     seq_rd_valid_s0,
     seq_rd_valid_s1,
     seq_rd_valid_s2,
+    seq_rd_pair_row_s0,
+    seq_rd_pair_row_s1,
+    seq_rd_pair_row_s2,
+    seq_col_pass_q,
+    seq_last_level,
+    seq_tag_lo_beats,
+    seq_tag_hi_beats,
     seq_beat_lo_valid,
     seq_beat_hi_valid,
     seq_beat_last,
@@ -93,6 +101,7 @@ module arbor_dwt_seq_chk (
   input logic [OUT_CREDIT_W-1:0] seq_credit_q;
   input logic seq_rd_issue;
   input logic [2:0] seq_rd_beats;
+  input logic seq_mark_send;
   input logic seq_read_slot_q;
   input logic seq_mem_own;
   input logic seq_mem_ce;
@@ -104,6 +113,14 @@ module arbor_dwt_seq_chk (
   input logic seq_rd_valid_s0;
   input logic seq_rd_valid_s1;
   input logic seq_rd_valid_s2;
+  input logic seq_rd_pair_row_s0;
+  input logic seq_rd_pair_row_s1;
+  input logic seq_rd_pair_row_s2;
+  input logic seq_col_pass_q;
+  input logic seq_last_level;
+  // Bit k: pair-tag stage k (s0 .. s4) holds a pair whose lo or hi is a beat.
+  input logic [TAG_STAGES:0] seq_tag_lo_beats;
+  input logic [TAG_STAGES:0] seq_tag_hi_beats;
   input logic seq_beat_lo_valid;
   input logic seq_beat_hi_valid;
   input logic seq_beat_last;
@@ -155,6 +172,51 @@ module arbor_dwt_seq_chk (
   assert property (@(posedge clk) disable iff (!rst_n)
       seq_rd_issue |-> {{(OUT_CREDIT_W - 3) {1'b0}}, seq_rd_beats} <= seq_credit_q)
   else $error("read issued with %0d credits for %0d beats", seq_credit_q, seq_rd_beats);
+
+  // Credits taken in this cycle, by a read's beats and by a marker, never
+  // exceed the free count: a credit returned by out_pop in the same cycle is
+  // not free yet.
+  wire [OUT_CREDIT_W:0] chk_credit_take = (seq_rd_issue ? (OUT_CREDIT_W + 1)'(seq_rd_beats) : '0)
+      + (OUT_CREDIT_W + 1)'(seq_mark_send);
+
+  a_credit_take_within_free :
+  assert property (@(posedge clk) disable iff (!rst_n) chk_credit_take <= {1'b0, seq_credit_q})
+  else $error("%0d credits taken with %0d free", chk_credit_take, seq_credit_q);
+
+  // Every credit taken and not yet handed to the output unit is held for a
+  // beat still in the pipeline (the specification, section Flow control and
+  // credits): a column-pass read of a pair row makes 3 beats below the last
+  // level and 4 at it, its even sample 1 or 2 and its odd sample 2. In the
+  // sample stage the even sample has entered the pair tags, the odd one's
+  // beats are still to come.
+  localparam int BEATS_BELOW_LAST = 3;
+  localparam int BEATS_AT_LAST = 4;
+  localparam int ODD_SAMPLE_BEATS = 2;
+
+  wire [1:0] chk_beats_sent = 2'(seq_beat_lo_valid) + 2'(seq_beat_hi_valid) + 2'(seq_mark);
+  int chk_reserved_q;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      chk_reserved_q <= 0;
+    end else begin
+      chk_reserved_q <= chk_reserved_q + int'(chk_credit_take) - int'(chk_beats_sent);
+    end
+  end
+
+  int chk_word_beats;
+  int chk_tag_beats;
+  int chk_pipeline_beats;
+  assign chk_word_beats = !seq_col_pass_q ? 0 : seq_last_level ? BEATS_AT_LAST : BEATS_BELOW_LAST;
+  assign chk_tag_beats = $countones({seq_tag_lo_beats, seq_tag_hi_beats});
+  assign chk_pipeline_beats = ((seq_rd_valid_s0 && seq_rd_pair_row_s0) ? chk_word_beats : 0)
+      + ((seq_rd_valid_s1 && seq_rd_pair_row_s1) ? chk_word_beats : 0)
+      + ((seq_rd_valid_s2 && seq_rd_pair_row_s2 && seq_col_pass_q) ? ODD_SAMPLE_BEATS : 0)
+      + chk_tag_beats + int'(seq_mark);
+
+  a_reserved_in_pipeline :
+  assert property (@(posedge clk) disable iff (!rst_n) chk_reserved_q == chk_pipeline_beats)
+  else
+    $error("%0d credits reserved, %0d beats in the pipeline", chk_reserved_q, chk_pipeline_beats);
 
   a_marker_needs_credit :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -255,6 +317,7 @@ bind arbor_dwt_seq arbor_dwt_seq_chk #(
     .seq_credit_q(seq_credit_q),
     .seq_rd_issue(seq_rd_issue),
     .seq_rd_beats(seq_rd_beats),
+    .seq_mark_send(seq_mark_send),
     .seq_read_slot_q(seq_read_slot_q),
     .seq_mem_own(seq_mem_own),
     .seq_mem_ce(seq_mem_ce),
@@ -270,6 +333,25 @@ bind arbor_dwt_seq arbor_dwt_seq_chk #(
     .seq_rd_valid_s0(seq_rd_valid_s0),
     .seq_rd_valid_s1(seq_rd_valid_s1),
     .seq_rd_valid_s2(seq_rd_valid_s2),
+    .seq_rd_pair_row_s0(seq_rd_pair_row_s0),
+    .seq_rd_pair_row_s1(seq_rd_pair_row_s1),
+    .seq_rd_pair_row_s2(seq_rd_pair_row_s2),
+    .seq_col_pass_q(seq_col_pass_q),
+    .seq_last_level(seq_last_level),
+    .seq_tag_lo_beats({
+      seq_pair_tag_s4[PT_VALID] & seq_pair_tag_s4[PT_LO_BEAT],
+      seq_pair_tag_s3[PT_VALID] & seq_pair_tag_s3[PT_LO_BEAT],
+      seq_pair_tag_s2[PT_VALID] & seq_pair_tag_s2[PT_LO_BEAT],
+      seq_pair_tag_s1[PT_VALID] & seq_pair_tag_s1[PT_LO_BEAT],
+      seq_pair_tag_s0[PT_VALID] & seq_pair_tag_s0[PT_LO_BEAT]
+    }),
+    .seq_tag_hi_beats({
+      seq_pair_tag_s4[PT_VALID] & seq_pair_tag_s4[PT_HI_BEAT],
+      seq_pair_tag_s3[PT_VALID] & seq_pair_tag_s3[PT_HI_BEAT],
+      seq_pair_tag_s2[PT_VALID] & seq_pair_tag_s2[PT_HI_BEAT],
+      seq_pair_tag_s1[PT_VALID] & seq_pair_tag_s1[PT_HI_BEAT],
+      seq_pair_tag_s0[PT_VALID] & seq_pair_tag_s0[PT_HI_BEAT]
+    }),
     .seq_beat_lo_valid(seq_beat_lo_valid),
     .seq_beat_hi_valid(seq_beat_hi_valid),
     .seq_beat_last(seq_beat_last),
