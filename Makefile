@@ -15,7 +15,7 @@ JOBS ?= $(shell nproc)
 PYTEST ?= python3 -m pytest
 export ARBOR_BUILD := $(abspath $(BUILD))
 
-.PHONY: all lint lint-verilator lint-slang lint-format elab test coverage formal clean
+.PHONY: all lint lint-verilator lint-slang lint-format elab test coverage formal mutants clean
 
 all: lint elab test
 
@@ -83,6 +83,12 @@ coverage:
 # that is not PASS (failed, undecided, timed out, missing) fails.
 formal:
 	FORMAL_BUILD=$(abspath $(BUILD))/formal FORMAL_JOBS=$(JOBS) tests/formal/run.sh
+
+# Deliberate test bugs: one-line RTL faults (tests/mutants/mutants.tsv), each
+# run against its killing test on a copy of the RTL; fails on a survivor, a
+# build error, a time-out or an unproved equivalence.
+mutants:
+	MUTANT_BUILD=$(abspath $(BUILD))/mutants MUTANT_JOBS=$(JOBS) python3 tests/mutants/run.py
 
 clean:
 	rm -rf $(BUILD)
