@@ -27,18 +27,21 @@ schedule, emission order, errors, cycle budget and the unit interfaces.
 | `tests/tb/` | cocotb testbench: builds and runs, APB register helpers, pixel source, coefficient sink, scoreboard, cycle monitor |
 | `tests/unit/` | unit tests: lift, cfg, regs, ingest, out |
 | `tests/top/` | top-level tests |
+| `tests/cover/` | coverage report and its exclusions |
+| `tests/formal/` | SymbiYosys harnesses, tasks and runner |
+| `tests/mutants/` | the table of deliberate test bugs and its runner |
 | `tests/fixtures/` | files taken from elsewhere (none yet) |
 | `KNOWN_ISSUES` | the known-issues list, one line and a reason each |
 
 ## Build and test
 
-Tools: Verilator 5.052, slang, Yosys with `read_slang`, Verible, GNU make,
-a C++ compiler, Python 3.11 with the packages pinned in
-`tests/requirements.txt` (cocotb 2.1.0, cocotbext-apb 1.1.0, NumPy, pytest,
-pytest-xdist, filelock).
+Tools: Verilator 5.052, slang, Yosys with `read_slang`, SymbiYosys with
+yices and abc, Verible, GNU make, a C++ compiler, Python 3.11 with the
+packages pinned in `tests/requirements.txt` (cocotb 2.1.0, cocotbext-apb
+1.1.0, NumPy, pytest, pytest-xdist, filelock).
 
     python3 -m pip install -r tests/requirements.txt
-    make lint elab test
+    make lint elab test coverage formal mutants
 
 That last line is the test command; `.ci/run` installs the packages, runs
 it and ends with an `N passed, N failed` line.
@@ -47,7 +50,10 @@ it and ends with an `N passed, N failed` line.
 |---|---|
 | `make lint` | Verilator `-Wall` on the design with its checkers, slang on the design as Verilog-2005 and again with the checkers, Verible's format check; PIX_W 8 and 12; every waiver is inline with its reason |
 | `make elab` | Yosys reads the whole design through slang at PIX_W 8 and 12 and fails on any latch, combinational loop, undriven or multiply driven net |
-| `make test` | the model checks, unit tests and top-level tests with pytest-xdist (`JOBS=` sets the workers); Verilator builds with assertions on and random initial state compiled in, one build per parameter set |
+| `make test` | the model checks, unit tests and top-level tests with pytest-xdist (`JOBS=` sets the workers); Verilator builds with assertions on, every run from random initial state, one build per parameter set |
+| `make coverage` | the unit and top-level tests again on coverage builds; fails below 90 % of the RTL's lines or branches, on a test-plan cover point never hit, or on missing data (the specification, section Coverage) |
+| `make formal` | SymbiYosys proofs of the key control properties, per unit and at the top (`tests/formal`); any task not PASS fails |
+| `make mutants` | 30 deliberate test bugs, one-line RTL faults from `tests/mutants/mutants.tsv`, each applied to a copy of the RTL and run against the test named beside it; fails unless each is killed or waived with a reason |
 
 `ARBOR_FULL_SWEEP=1 make test` runs the top-level size sweep over every
 legal width, height and level count instead of the sampled CI subset.
@@ -55,10 +61,10 @@ legal width, height and level count instead of the sampled CI subset.
 ## Status
 
 Release 1 holds one tile at a time (pix_ready is low during the passes).
-Every unit is built and wired in, and `make lint elab test` passes: 548
-tests (model checks, 86 unit tests, 82 top-level tests at PIX_W 8 and 12),
-every top-level coefficient compared against the model, whose inverse
-rebuilds every test image exactly.
+Every unit is built and wired in and every target above passes. `make
+test` compares every top-level coefficient against the model, whose
+inverse rebuilds every test image exactly, at PIX_W 8 and 12 and at
+parameter sets from (MAX_TILE 8, LEVELS_MAX 2) to (256, 6).
 
 Measured by `make test` (top-level `test_cycle_budget`, 64 x 64 tile at
 three levels, coef_ready high), against the requirements' targets:
@@ -70,11 +76,17 @@ three levels, coef_ready high), against the requirements' targets:
 | final beat to next pix_ready | 1 cycle | at most 16 |
 | cycles a configuration change adds between two tiles | 2 | at most 16 |
 
-Not built or not run yet, each also in `KNOWN_ISSUES`: the coverage,
-formal and mutants targets; `make pnr` (ASAP7 layout at 400 MHz, the SRAM
-macro's own simulation model, gate-level reset check). No 400 MHz timing
-figure exists yet: the pipelining rules of the specification are followed
-by construction, not yet confirmed by timing sign-off.
+`make formal`: every property group proved unbounded (k-induction or abc
+pdr). `make mutants`: 28 of the 30 deliberate test bugs killed, one proved
+equivalent by eqy, one waived with its reason in the table.
+
+Measured by `make coverage`: RTL lines 143/144 (99.3 %), branches 227/227 (100 %) with three unreachable sequencer branches excluded (227/230 without), every one of the 50 test-plan cover points hit; the one line not reached is the sequencer FSM's default arm.
+
+Not built yet, and in `KNOWN_ISSUES`: `make pnr` (ASAP7 layout at 400
+MHz at both corners, the SRAM macro's own simulation model, the gate-level
+reset check). No timing sign-off figure exists: the specification's
+pipelining rules are followed by construction, not yet confirmed by a
+layout run of this repository.
 
 ## Known issues
 
