@@ -5,7 +5,7 @@ allows, and run-time changes with illegal sets rejected at START and at a bounda
 """
 
 import cocotb
-from cocotb.triggers import FallingEdge, RisingEdge
+from cocotb.triggers import FallingEdge
 
 from cases import images
 from model.dwt_model import BAND_HH, TileConfig, is_legal, max_abs_coefficient
@@ -28,6 +28,10 @@ from tb.apb_regs import (
     size_word,
 )
 from tb.env import DwtEnv, describe_cfg, with_changes
+from top.common import check_counts, reset_config, wait_closed, wait_pixels
+
+# Waits allow for the largest tiles of these builds (256 x 256 at six levels).
+WAIT_CYCLES = 400000
 
 # Component modes by name, as the plusarg +mode gives them.
 MODES = {
@@ -43,19 +47,6 @@ def tile_cycles(cfg, slowdown=1.0):
     return int((5 * cfg.width * cfg.height + 3000) * slowdown)
 
 
-def reset_set(params):
-    """Shadow and active set after reset (the specification, section Register map)."""
-    return TileConfig(
-        width=params.max_tile,
-        height=params.max_tile,
-        levels=params.levels_max,
-        signed=False,
-        rct=True,
-        gray=False,
-        enable=False,
-    )
-
-
 def plusarg_float(name, default):
     return float(cocotb.plusargs.get(name, default))
 
@@ -64,32 +55,6 @@ def required_plusarg(name):
     if name not in cocotb.plusargs:
         raise AssertionError(f"plusarg +{name} missing")
     return int(cocotb.plusargs[name])
-
-
-async def wait_until(env, condition, max_cycles, what):
-    for _ in range(max_cycles):
-        if condition():
-            return
-        await RisingEdge(env.dut.clk)
-    raise AssertionError(f"{what}: not reached within {max_cycles} cycles")
-
-
-async def wait_pixels(env, count, max_cycles=400000):
-    """Until `count` pixels have transferred since the start of the test."""
-    await wait_until(env, lambda: len(env.monitor.pixels) >= count, max_cycles, f"{count} pixels taken")
-
-
-async def wait_closed(env, label, max_cycles=400000):
-    tile = next(tile for tile in env.scoreboard.tiles if tile.label == label)
-    await wait_until(env, lambda: tile.closed, max_cycles, f"end of {label}")
-
-
-async def check_counts(env, tiles, aborts, what):
-    tile_count = await env.regs.read_tile_cnt()
-    abort_count = await env.regs.read_abort_cnt()
-    assert (tile_count, abort_count) == (tiles, aborts), (
-        f"{what}: TILE_CNT, ABORT_CNT = {tile_count}, {abort_count}, expected {tiles}, {aborts}"
-    )
 
 
 async def check_status(env, expected, what):
@@ -131,7 +96,7 @@ async def test_param_register(dut):
     assert param.raw == packed, f"PARAM reads {param.raw:#010x}, expected {packed:#010x} (reserved bits zero)"
     env.log.info(f"PARAM {param.raw:#010x} for {params}")
 
-    initial = reset_set(params)
+    initial = reset_config(params)
     expected_words = {
         REG_ID: ID_VALUE,
         REG_CFG: cfg_word(initial),
@@ -241,7 +206,7 @@ async def test_param_sequence(dut):
     await env.cycles(20)
     await check_status(env, (0, PHASE_IDLE, 0), "START with an illegal set")
     await env.check_sticky(STICKY_CFG_ERR, "START with an illegal set")
-    await env.check_active(reset_set(params), "START with an illegal set")
+    await env.check_active(reset_config(params), "START with an illegal set")
 
     segments, labels, starts = [], [], []
     taken = 0
@@ -258,11 +223,11 @@ async def test_param_sequence(dut):
     env.source.start(segments)
 
     for index, (cfg, _, following, _) in enumerate(plan):
-        await wait_pixels(env, starts[index] + 1)
+        await wait_pixels(env, starts[index] + 1, WAIT_CYCLES)
         if index > 0:
             # The boundary may open LOAD while the previous tile's last beats
             # are still in the output FIFO: wait for its final beat too.
-            await wait_closed(env, labels[index - 1])
+            await wait_closed(env, labels[index - 1], WAIT_CYCLES)
             was_rejected = plan[index - 1][3]
             outcome = "rejected" if was_rejected else "applied"
             sticky = STICKY_TILE_DONE | (STICKY_CFG_ERR if was_rejected else 0)
