@@ -1,14 +1,24 @@
-# arbor-dwt: lint, elaboration and tests. `make lint elab test` is what CI runs.
+# arbor: lint, elaboration, tests, coverage, proofs, mutants and layout of the
+# blocks under rtl/. `make lint elab test coverage formal mutants` is what CI
+# runs; `make pnr` is the release layout.
 
 RTL_DIR := rtl
-DESIGN := $(addprefix $(RTL_DIR)/,$(shell grep -v '^\s*\#' $(RTL_DIR)/arbor_dwt.f))
-CHECKERS := $(addprefix $(RTL_DIR)/,$(shell grep -v '^\s*\#' $(RTL_DIR)/arbor_dwt_chk.f))
-# Test-plan cover points: compiled into coverage builds only.
-COVER := $(RTL_DIR)/chk/arbor_dwt_cover.sv
-HDL := $(DESIGN) $(CHECKERS) $(COVER) $(RTL_DIR)/arbor_dwt_defs.vh
-TOP := arbor_dwt
-# Parameter sets checked by lint and elab: the default and the widest input.
-PIX_WIDTHS := 8 12
+# Blocks checked by lint, elab and test; each has rtl/<block>/<block>.f and
+# rtl/<block>/<block>_chk.f.
+BLOCKS := arbor_dwt
+# Every block folder is on the include path (a block may instantiate another
+# block's unit, and with it that block's include file).
+INCLUDE_DIRS := $(addprefix $(RTL_DIR)/,$(BLOCKS))
+filelist = $(addprefix $(RTL_DIR)/,$(shell grep -v '^\s*\#' $(RTL_DIR)/$(1)/$(2)))
+design = $(call filelist,$(1),$(1).f)
+checkers = $(call filelist,$(1),$(1)_chk.f)
+# Parameter sets checked by lint and elab, per block: the default and the
+# widest input.
+PARAMS_arbor_dwt := PIX_W=8 PIX_W=12
+# Test-plan cover points, compiled into coverage builds and lint only.
+COVER_arbor_dwt := $(RTL_DIR)/arbor_dwt/chk/arbor_dwt_cover.sv
+HDL = $(sort $(foreach block,$(BLOCKS),$(call design,$(block)) $(call checkers,$(block)) $(COVER_$(block))) \
+  $(wildcard $(addsuffix /*.vh,$(INCLUDE_DIRS))))
 
 BUILD ?= build
 JOBS ?= $(shell nproc)
@@ -21,25 +31,27 @@ all: lint elab test
 
 lint: lint-verilator lint-slang lint-format
 
-# Verilator -Wall over the design and its bound checkers. Waivers are inline,
-# each with its reason beside it.
-lint-verilator:
-	@for pix_w in $(PIX_WIDTHS); do \
-	  echo "verilator -Wall PIX_W=$$pix_w"; \
-	  verilator --lint-only -Wall --assert -I$(RTL_DIR) --top-module $(TOP) \
-	    -GPIX_W=$$pix_w $(DESIGN) $(CHECKERS) $(COVER) || exit 1; \
+# Verilator -Wall over each block's design with its bound checkers. Waivers
+# are inline, each with its reason beside it.
+lint-verilator: $(addprefix lint-verilator-,$(BLOCKS))
+lint-verilator-%:
+	@for param in $(PARAMS_$*); do \
+	  echo "verilator -Wall $* $$param"; \
+	  verilator --lint-only -Wall --assert $(addprefix -I,$(INCLUDE_DIRS)) --top-module $* \
+	    -G$$param $(call design,$*) $(call checkers,$*) $(COVER_$*) || exit 1; \
 	done
 
-# slang twice: the design alone as Verilog-2005, then with the SystemVerilog
-# checkers bound in. Any warning fails.
-lint-slang:
-	@for pix_w in $(PIX_WIDTHS); do \
-	  echo "slang Verilog-2005 design PIX_W=$$pix_w"; \
-	  slang --std 1364-2005 -Werror -I $(RTL_DIR) --top $(TOP) -G PIX_W=$$pix_w \
-	    $(DESIGN) || exit 1; \
-	  echo "slang design and checkers PIX_W=$$pix_w"; \
-	  slang -Werror -I $(RTL_DIR) --top $(TOP) -G PIX_W=$$pix_w \
-	    $(DESIGN) $(CHECKERS) $(COVER) || exit 1; \
+# slang twice per block: the design alone as Verilog-2005, then with the
+# SystemVerilog checkers bound in. Any warning fails.
+lint-slang: $(addprefix lint-slang-,$(BLOCKS))
+lint-slang-%:
+	@for param in $(PARAMS_$*); do \
+	  echo "slang Verilog-2005 $* $$param"; \
+	  slang --std 1364-2005 -Werror $(addprefix -I ,$(INCLUDE_DIRS)) --top $* -G $$param \
+	    $(call design,$*) || exit 1; \
+	  echo "slang design and checkers $* $$param"; \
+	  slang -Werror $(addprefix -I ,$(INCLUDE_DIRS)) --top $* -G $$param \
+	    $(call design,$*) $(call checkers,$*) $(COVER_$*) || exit 1; \
 	done
 
 # verible checks one file per call in --verify mode.
@@ -48,47 +60,51 @@ lint-format:
 	  verible-verilog-format --verify $$file || { echo "format: $$file"; exit 1; }; \
 	done
 
-# Yosys reads the whole design through slang and fails on a latch, a
-# combinational loop, an undriven or a multiply driven net.
-elab:
+# Yosys reads each block through slang and fails on any latch, combinational
+# loop, undriven or multiply driven net.
+elab: $(addprefix elab-,$(BLOCKS))
+	@echo "elab: no latch, loop, undriven or multiply driven net"
+elab-%:
 	@mkdir -p $(BUILD)/elab
-	@for pix_w in $(PIX_WIDTHS); do \
-	  echo "yosys elab PIX_W=$$pix_w"; \
-	  TMPDIR=/tmp yosys -q -l $(BUILD)/elab/yosys_pix$$pix_w.log -p " \
-	    read_slang -I $(RTL_DIR) --top $(TOP) -G PIX_W=$$pix_w $(DESIGN); \
-	    hierarchy -check -top $(TOP); \
+	@for param in $(PARAMS_$*); do \
+	  echo "yosys elab $* $$param"; \
+	  TMPDIR=/tmp yosys -q -l $(BUILD)/elab/$*_$$(echo $$param | tr = _).log -p " \
+	    read_slang $(addprefix -I ,$(INCLUDE_DIRS)) --top $* -G $$param $(call design,$*); \
+	    hierarchy -check -top $*; \
 	    proc; \
 	    flatten; \
 	    opt_clean; \
 	    check -assert; \
 	    select -assert-none t:\$$dlatch t:\$$adlatch t:\$$dlatchsr t:\$$sr" || exit 1; \
 	done
-	@echo "elab: no latch, loop, undriven or multiply driven net"
 
-# Unit, model and top-level tests; results in $(BUILD)/test-results.xml.
+# Model checks, unit tests and top-level tests of every block; results in
+# $(BUILD)/test-results.xml.
 test:
 	@mkdir -p $(BUILD)
 	$(PYTEST) -n $(JOBS) -q -rfEX tests --junitxml=$(BUILD)/test-results.xml
 
-# Line and branch coverage of the RTL and the test-plan cover points, merged
-# over every unit and top-level run; fails below the requirements' 90 %, on
-# a cover point never hit, or on data that is missing or does not parse.
+# arbor-dwt: line and branch coverage of the RTL and the test-plan cover
+# points, merged over every unit and top-level run; fails below the
+# requirements' 90 %, on a cover point never hit, or on data that is missing
+# or does not parse.
 COV_BUILD := $(abspath $(BUILD))/cov
 coverage:
 	rm -rf $(COV_BUILD)
-	ARBOR_BUILD=$(COV_BUILD) ARBOR_COVERAGE=1 $(PYTEST) -n $(JOBS) -q -rfEX tests/unit tests/top
-	ARBOR_BUILD=$(COV_BUILD) python3 tests/cover/report.py
+	ARBOR_BUILD=$(COV_BUILD) ARBOR_COVERAGE=1 $(PYTEST) -n $(JOBS) -q -rfEX tests/arbor_dwt/unit tests/arbor_dwt/top
+	ARBOR_BUILD=$(COV_BUILD) python3 tests/arbor_dwt/cover/report.py
 
-# SymbiYosys proofs of the key control properties (tests/formal); any task
-# that is not PASS (failed, undecided, timed out, missing) fails.
+# arbor-dwt: SymbiYosys proofs of the key control properties; any task that
+# is not PASS (failed, undecided, timed out, missing) fails.
 formal:
-	FORMAL_BUILD=$(abspath $(BUILD))/formal FORMAL_JOBS=$(JOBS) tests/formal/run.sh
+	FORMAL_BUILD=$(abspath $(BUILD))/formal FORMAL_JOBS=$(JOBS) tests/arbor_dwt/formal/run.sh
 
-# Deliberate test bugs: one-line RTL faults (tests/mutants/mutants.tsv), each
-# run against its killing test on a copy of the RTL; fails on a survivor, a
-# build error, a time-out or an unproved equivalence.
+# arbor-dwt: deliberate test bugs, one-line RTL faults
+# (tests/arbor_dwt/mutants/mutants.tsv), each run against its killing test on
+# a copy of the RTL; fails on a survivor, a build error, a time-out or an
+# unproved equivalence.
 mutants:
-	MUTANT_BUILD=$(abspath $(BUILD))/mutants MUTANT_JOBS=$(JOBS) python3 tests/mutants/run.py
+	MUTANT_BUILD=$(abspath $(BUILD))/mutants MUTANT_JOBS=$(JOBS) python3 tests/arbor_dwt/mutants/run.py
 
 clean:
 	rm -rf $(BUILD)

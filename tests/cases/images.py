@@ -10,7 +10,7 @@ import re
 
 import numpy as np
 
-from model.dwt_model import (
+from arbor_dwt.model.dwt_model import (
     BAND_HH,
     BAND_HL,
     BAND_LH,

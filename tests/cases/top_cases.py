@@ -9,7 +9,7 @@ import os
 from dataclasses import dataclass
 
 from cases import images
-from model.dwt_model import BAND_HH, BAND_HL, BAND_LH, BAND_LL, Params, TileConfig, legal_configs
+from arbor_dwt.model.dwt_model import BAND_HH, BAND_HL, BAND_LH, BAND_LL, Params, TileConfig, legal_configs
 
 
 @dataclass(frozen=True)

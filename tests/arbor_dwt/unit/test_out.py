@@ -1,0 +1,490 @@
+"""Unit tests of the output unit arbor_dwt_out, with the bench playing the
+sequencer (beat tags, engine data, markers, credits counted from out_pop)
+and the DMA consumer (coef_ready): order, lane masking, marker format,
+the done pulses, no loss under backpressure and one beat per clock.
+"""
+
+import random
+from collections import deque
+
+import pytest
+from cocotb.triggers import FallingEdge
+
+from arbor_dwt.model.dwt_model import (
+    BAND_HH,
+    BAND_HL,
+    BAND_LH,
+    BAND_LL,
+    LANES_ALL,
+    LANES_GRAY,
+    TileConfig,
+    abort_marker,
+    emission_order,
+)
+from arbor_dwt.unit.bench import (
+    DEFAULT_PARAMETERS,
+    WIDE_PARAMETERS,
+    check_unique_suffixes,
+    pack_signed,
+    rtl_sources,
+    run_unit_case,
+    start_clock_and_reset,
+    unit_test,
+    unit_widths,
+)
+
+OUT_FIFO_DEPTH = 32
+BEAT_TAGS = ("seq_beat_band_lo", "seq_beat_band_hi", "seq_beat_level", "seq_beat_row", "seq_beat_col")
+IDLE_INPUTS = {
+    "seq_beat_lo_valid": 0,
+    "seq_beat_hi_valid": 0,
+    "seq_beat_band_lo": 0,
+    "seq_beat_band_hi": 0,
+    "seq_beat_level": 0,
+    "seq_beat_row": 0,
+    "seq_beat_col": 0,
+    "seq_beat_last": 0,
+    "seq_beat_lanes": LANES_ALL,
+    "seq_mark": 0,
+    "lift_lo": 0,
+    "lift_hi": 0,
+    "coef_ready": 0,
+}
+
+
+class EngineOutput:
+    """What the sequencer and the engines present in one cycle: up to two beats
+    (lo, hi) sharing level, row and column, or an abort marker."""
+
+    def __init__(self, level=0, row=0, col=0, band_lo=None, band_hi=None, last=0, lanes=LANES_ALL, mark=False):
+        self.level = level
+        self.row = row
+        self.col = col
+        self.band_lo = band_lo
+        self.band_hi = band_hi
+        self.last = last
+        self.lanes = lanes
+        self.mark = mark
+        self.data_lo = None
+        self.data_hi = None
+
+    @property
+    def beats(self):
+        if self.mark:
+            return 1
+        return (self.band_lo is not None) + (self.band_hi is not None)
+
+
+def tile_outputs(width, height, levels, lanes):
+    """Engine outputs of a tile's column passes, in the specification's
+    emission order: per context, LL (last level only) or HL on lo and LH or
+    HH on hi; the final HH carries the tile's last flag."""
+    outputs = []
+    for level in range(1, levels + 1):
+        level_width = width >> (level - 1)
+        level_height = height >> (level - 1)
+        for group in range(level_width // 4):
+            for row in range(level_height // 2):
+                for context in range(4):
+                    col = 2 * group + (context >> 1)
+                    if context % 2 == 0:
+                        band_lo = BAND_LL if level == levels else None
+                        band_hi = BAND_LH
+                    else:
+                        band_lo, band_hi = BAND_HL, BAND_HH
+                    outputs.append(EngineOutput(level, row, col, band_lo, band_hi, 0, lanes))
+    outputs[-1].last = 1
+    # The pairing agrees with the model's emission order.
+    order = []
+    for output in outputs:
+        for band in (output.band_lo, output.band_hi):
+            if band is not None:
+                order.append((output.level, band, output.row, output.col))
+    config = TileConfig(width, height, levels, rct=lanes == LANES_ALL, gray=lanes == LANES_GRAY)
+    assert order == [tuple(int(value) for value in entry) for entry in emission_order(config)]
+    assert len(order) == width * height
+    return outputs
+
+
+def marker_payload(widths):
+    beat = abort_marker()
+    data = pack_signed(beat.data, widths.coef_w)
+    return (data, beat.lanes, beat.level, beat.band, beat.row, beat.col, beat.last, beat.abort)
+
+
+class OutBench:
+    """Cycle-based bench. At each falling edge it records the stream outputs and
+    out_pop, returns credits, drives coef_ready from the consumer policy and,
+    when the credits cover it, the next planned engine output."""
+
+    def __init__(self, dut, rng):
+        self.dut = dut
+        self.rng = rng
+        self.widths = unit_widths()
+        self.cycle = 0
+        self.credits = OUT_FIFO_DEPTH
+        self.plan = deque()  # EngineOutput, or None for a planned bubble
+        self.expected = deque()
+        self.received = 0
+        self.transfer_cycles = []
+        self.written = 0
+        self.throttled = 0
+        self.ready_policy = lambda bench: 1
+        self.previous = None
+        widths = self.widths
+        assert len(dut.lift_lo) == 3 * widths.coef_w
+        assert len(dut.coef_data) == 3 * widths.coef_w
+        assert len(dut.seq_beat_level) == widths.level_w
+        assert len(dut.coef_row) == widths.pos_w and len(dut.coef_col) == widths.pos_w
+
+    async def start(self):
+        await start_clock_and_reset(self.dut, IDLE_INPUTS)
+
+    def random_lane_data(self):
+        coef_w = self.widths.coef_w
+        limit = 1 << (coef_w - 1)
+        if self.rng.random() < 0.1:
+            return [self.rng.choice((-limit, limit - 1, -1, 0)) for _ in range(3)]
+        return [self.rng.randrange(-limit, limit) for _ in range(3)]
+
+    def payload(self, data, lanes, level, band, row, col, last):
+        masked = [value if lanes >> lane & 1 else 0 for lane, value in enumerate(data)]
+        return (pack_signed(masked, self.widths.coef_w), lanes, level, band, row, col, last, 0)
+
+    def sample(self):
+        dut = self.dut
+        valid = int(dut.coef_valid.value)
+        payload = None
+        if valid:
+            payload = (
+                int(dut.coef_data.value),
+                int(dut.coef_lanes.value),
+                int(dut.coef_level.value),
+                int(dut.coef_band.value),
+                int(dut.coef_row.value),
+                int(dut.coef_col.value),
+                int(dut.coef_last.value),
+                int(dut.coef_abort.value),
+            )
+        return valid, payload
+
+    async def step(self):
+        dut = self.dut
+        await FallingEdge(dut.clk)
+        self.cycle += 1
+        valid, payload = self.sample()
+        pop = int(dut.out_pop.value)
+        tile_done = int(dut.out_tile_done.value)
+        abort_done = int(dut.out_abort_done.value)
+        # Pulses answer the transfer of the previous cycle.
+        previous_transfer = self.previous is not None and self.previous[1]
+        previous_payload = self.previous[2] if previous_transfer else None
+        assert pop == int(bool(previous_transfer)), (
+            f"cycle {self.cycle}: out_pop {pop}, transfer in the cycle before: {bool(previous_transfer)}"
+        )
+        expected_tile_done = int(bool(previous_transfer) and previous_payload[6] == 1 and previous_payload[7] == 0)
+        expected_abort_done = int(bool(previous_transfer) and previous_payload[7] == 1)
+        assert tile_done == expected_tile_done, f"cycle {self.cycle}: out_tile_done {tile_done}"
+        assert abort_done == expected_abort_done, f"cycle {self.cycle}: out_abort_done {abort_done}"
+        # Valid/ready rule on the stream.
+        if self.previous is not None and self.previous[0] and not self.previous[1]:
+            assert valid == 1, f"cycle {self.cycle}: coef_valid dropped without a transfer"
+            assert payload == self.previous[2], f"cycle {self.cycle}: payload changed without a transfer"
+        self.credits += pop
+        assert self.credits <= OUT_FIFO_DEPTH, "more credits returned than beats written"
+        ready = int(self.ready_policy(self))
+        dut.coef_ready.value = ready
+        transfer = bool(valid and ready)
+        if transfer:
+            assert self.expected, f"cycle {self.cycle}: beat {payload} with none expected"
+            expected = self.expected.popleft()
+            assert payload == expected, (
+                f"cycle {self.cycle}, beat {self.received}: expected (data, lanes, level, band, row, col, last, abort) "
+                f"= {expected}, got {payload}"
+            )
+            self.received += 1
+            self.transfer_cycles.append(self.cycle)
+        self.previous = (valid, transfer, payload)
+        self.drive_producer()
+
+    def drive_producer(self):
+        dut = self.dut
+        output = None
+        if self.plan:
+            if self.plan[0] is None:
+                self.plan.popleft()
+            elif self.plan[0].beats <= self.credits:
+                output = self.plan.popleft()
+            else:
+                self.throttled += 1
+        coef_w = self.widths.coef_w
+        data_lo, data_hi = self.random_lane_data(), self.random_lane_data()
+        if output is None or output.mark:
+            dut.seq_beat_lo_valid.value = 0
+            dut.seq_beat_hi_valid.value = 0
+            for name in BEAT_TAGS:
+                getattr(dut, name).value = self.rng.getrandbits(len(getattr(dut, name)))
+            dut.seq_beat_last.value = self.rng.randrange(2)
+            dut.seq_mark.value = int(output is not None)
+            if output is not None:
+                self.expected.append(marker_payload(self.widths))
+                self.credits -= 1
+                self.written += 1
+        else:
+            dut.seq_mark.value = 0
+            dut.seq_beat_lo_valid.value = int(output.band_lo is not None)
+            dut.seq_beat_hi_valid.value = int(output.band_hi is not None)
+            dut.seq_beat_band_lo.value = output.band_lo if output.band_lo is not None else self.rng.randrange(4)
+            dut.seq_beat_band_hi.value = output.band_hi if output.band_hi is not None else self.rng.randrange(4)
+            dut.seq_beat_level.value = output.level
+            dut.seq_beat_row.value = output.row
+            dut.seq_beat_col.value = output.col
+            dut.seq_beat_last.value = output.last
+            dut.seq_beat_lanes.value = output.lanes
+            # The lo beat is written before the hi beat.
+            if output.band_lo is not None:
+                self.expected.append(
+                    self.payload(data_lo, output.lanes, output.level, output.band_lo, output.row, output.col, 0)
+                )
+            if output.band_hi is not None:
+                self.expected.append(
+                    self.payload(
+                        data_hi, output.lanes, output.level, output.band_hi, output.row, output.col, output.last
+                    )
+                )
+            self.credits -= output.beats
+            self.written += output.beats
+        dut.lift_lo.value = pack_signed(data_lo, coef_w)
+        dut.lift_hi.value = pack_signed(data_hi, coef_w)
+
+    async def drain(self, limit):
+        """Step until every planned output was written and every beat left."""
+        start = self.cycle
+        while self.plan or self.expected:
+            await self.step()
+            assert self.cycle - start < limit, (
+                f"stream did not drain in {limit} cycles: {len(self.plan)} planned, {len(self.expected)} in flight"
+            )
+        # Nothing more comes out.
+        for _ in range(10):
+            await self.step()
+            assert self.previous[0] == 0, f"cycle {self.cycle}: coef_valid with nothing written"
+        assert self.credits == OUT_FIFO_DEPTH, f"{OUT_FIFO_DEPTH - self.credits} credits never returned"
+
+
+def plan_tile(bench, width, height, levels, lanes, pacing="column"):
+    """Queue a tile's engine outputs. pacing "column": the column-pass rhythm,
+    four outputs on consecutive cycles per output row step, then four idle
+    cycles; "dense": one output per cycle; "random": random bubbles."""
+    outputs = tile_outputs(width, height, levels, lanes)
+    for index, output in enumerate(outputs):
+        if pacing == "column" and index % 4 == 0 and index:
+            bench.plan.extend([None] * 4)
+        elif pacing == "random":
+            while bench.rng.random() < 0.3:
+                bench.plan.append(None)
+        bench.plan.append(output)
+    return outputs
+
+
+def plan_partial_tile_and_marker(bench, width, height, levels, lanes, cut):
+    """An aborted tile: the beats already in flight, then the marker."""
+    outputs = tile_outputs(width, height, levels, lanes)[:cut]
+    for output in outputs:
+        output.last = 0
+        bench.plan.append(output)
+    bench.plan.extend([None] * bench.rng.randint(0, 6))
+    bench.plan.append(EngineOutput(mark=True))
+
+
+def random_tile_shape(bench):
+    rng = bench.rng
+    width = rng.choice((8, 16, 32))
+    height = rng.choice((8, 16))
+    levels = rng.randint(1, min(bench.widths.levels_max, (min(width, height) >> 2).bit_length()))
+    assert (min(width, height) >> levels) >= 2
+    return width, height, levels
+
+
+@unit_test(max_cycles=2_000)
+async def out_reset_idle(dut):
+    """After reset: no beat, no pulse, with junk on tags and data and ready high."""
+    bench = OutBench(dut, random.Random(501))
+    await bench.start()
+    for _ in range(100):
+        await bench.step()
+        assert bench.previous[0] == 0, "coef_valid high with nothing written"
+
+
+@unit_test(max_cycles=50_000)
+async def out_order_and_masking(dut):
+    """Tiles in RGB and GRAY with the consumer always ready: lo before hi, the
+    tags of each beat, lanes outside the mask zero, out_tile_done per tile."""
+    bench = OutBench(dut, random.Random(502))
+    await bench.start()
+    for lanes in (LANES_ALL, LANES_GRAY, LANES_ALL, LANES_GRAY):
+        for pacing in ("column", "dense", "random"):
+            width, height, levels = random_tile_shape(bench)
+            plan_tile(bench, width, height, levels, lanes, pacing)
+    total = bench.written + sum(output.beats for output in bench.plan if output is not None)
+    await bench.drain(limit=4 * total + 500)
+    assert bench.received == total
+
+
+@unit_test(max_cycles=50_000)
+async def out_lo_only_and_hi_only(dut):
+    """Outputs with only the lo or only the hi beat valid, mixed with pairs."""
+    bench = OutBench(dut, random.Random(503))
+    await bench.start()
+    rng = bench.rng
+    widths = bench.widths
+    for index in range(600):
+        kind = rng.randrange(3)
+        band_lo = rng.randrange(4) if kind in (0, 2) else None
+        band_hi = rng.randrange(4) if kind in (1, 2) else None
+        output = EngineOutput(
+            rng.randint(1, widths.levels_max),
+            rng.randrange(1 << widths.pos_w),
+            rng.randrange(1 << widths.pos_w),
+            band_lo,
+            band_hi,
+            int(band_hi is not None and rng.random() < 0.05),
+            rng.choice((LANES_ALL, LANES_GRAY)),
+        )
+        bench.plan.append(output)
+        if rng.random() < 0.3:
+            bench.plan.append(None)
+    bench.ready_policy = lambda bench: bench.rng.random() < 0.7
+    await bench.drain(limit=10_000)
+
+
+@unit_test(max_cycles=50_000)
+async def out_abort_markers(dut):
+    """Markers after partial tiles, alone and back to back: coef_abort = coef_last
+    = 1, lane mask zero, every other field zero, out_abort_done on transfer,
+    and every beat written before a marker leaves before it."""
+    bench = OutBench(dut, random.Random(504))
+    await bench.start()
+    rng = bench.rng
+    for round_index in range(12):
+        width, height, levels = random_tile_shape(bench)
+        lanes = rng.choice((LANES_ALL, LANES_GRAY))
+        choice = round_index % 4
+        if choice == 0:
+            plan_partial_tile_and_marker(bench, width, height, levels, lanes, rng.randint(1, 40))
+        elif choice == 1:
+            bench.plan.append(EngineOutput(mark=True))
+        elif choice == 2:
+            bench.plan.extend([EngineOutput(mark=True), EngineOutput(mark=True), None, EngineOutput(mark=True)])
+        else:
+            plan_tile(bench, width, height, levels, lanes, "dense")
+            bench.plan.append(EngineOutput(mark=True))
+    bench.ready_policy = lambda bench: bench.rng.random() < 0.6
+    await bench.drain(limit=20_000)
+
+
+@unit_test(max_cycles=100_000)
+async def out_random_backpressure(dut):
+    """Random coef_ready at several duty cycles: nothing lost, duplicated or
+    reordered, and the credits never let the FIFO overflow."""
+    bench = OutBench(dut, random.Random(505))
+    await bench.start()
+    rng = bench.rng
+    for duty in (0.9, 0.5, 0.15, 0.5):
+        bench.ready_policy = lambda bench, duty=duty: bench.rng.random() < duty
+        for _ in range(3):
+            width, height, levels = random_tile_shape(bench)
+            lanes = rng.choice((LANES_ALL, LANES_GRAY))
+            plan_tile(bench, width, height, levels, lanes, rng.choice(("column", "dense")))
+            if rng.random() < 0.5:
+                plan_partial_tile_and_marker(bench, width, height, levels, LANES_ALL, rng.randint(1, 20))
+        await bench.drain(limit=30_000)
+
+
+@unit_test(max_cycles=100_000)
+async def out_long_backpressure(dut):
+    """coef_ready low for long stretches, whole rows and more: the producer
+    writes until the OUT_FIFO_DEPTH credits are used up and stalls, and
+    everything leaves in order once ready returns."""
+    bench = OutBench(dut, random.Random(506))
+    await bench.start()
+    state = {"low_until": 0}
+
+    def policy(bench):
+        if bench.cycle < state["low_until"]:
+            return 0
+        return 1
+
+    bench.ready_policy = policy
+    for stall in (40, 200, 700, 1500):
+        width, height, levels = 32, 16, 2
+        plan_tile(bench, width, height, levels, LANES_ALL, "dense")
+        state["low_until"] = bench.cycle + stall
+        written_before = bench.written
+        received_before = bench.received
+        while bench.cycle < state["low_until"] - 1:
+            await bench.step()
+        assert bench.received == received_before, "a beat transferred with coef_ready low"
+        written = bench.written - written_before
+        next_output = next(output for output in bench.plan if output is not None)
+        assert written == OUT_FIFO_DEPTH - bench.credits and bench.credits < next_output.beats, (
+            f"{written} beats written during a {stall}-cycle stall, {bench.credits} credits left: "
+            f"the credits must fill the {OUT_FIFO_DEPTH}-beat FIFO"
+        )
+        assert bench.previous[0] == 1, "coef_valid low with a full FIFO"
+        await bench.drain(limit=5_000)
+
+
+@unit_test(max_cycles=50_000)
+async def out_sustained_rate(dut):
+    """With coef_ready high and the producer writing whenever credits allow, a
+    beat leaves on every clock from the first to the last."""
+    bench = OutBench(dut, random.Random(507))
+    await bench.start()
+    for _ in range(2):
+        plan_tile(bench, 32, 16, 2, LANES_ALL, "dense")
+        plan_tile(bench, 16, 16, 3, LANES_GRAY, "dense")
+    total = sum(output.beats for output in bench.plan if output is not None)
+    await bench.drain(limit=4 * total)
+    first, last = bench.transfer_cycles[0], bench.transfer_cycles[-1]
+    assert last - first + 1 == total, (
+        f"{total} beats took {last - first + 1} cycles from first to last transfer: not one beat per clock"
+    )
+    # The producer writes faster than one beat per clock, so it was throttled.
+    assert bench.throttled > 0
+
+
+@unit_test(max_cycles=50_000)
+async def out_column_pass_never_throttled(dut):
+    """The column-pass rhythm of the last level (eight beats per eight cycles)
+    with a consumer taking one beat per clock: credits always cover the
+    outputs, so the passes are never held up."""
+    bench = OutBench(dut, random.Random(508))
+    await bench.start()
+    for _ in range(3):
+        plan_tile(bench, 32, 32, 1, LANES_ALL, "column")
+    total = sum(output.beats for output in bench.plan if output is not None)
+    await bench.drain(limit=4 * total)
+    assert bench.throttled == 0, f"the producer waited for credits in {bench.throttled} cycles"
+    assert bench.received == total
+
+
+CASES = [
+    "out_reset_idle",
+    "out_order_and_masking",
+    "out_lo_only_and_hi_only",
+    "out_abort_markers",
+    "out_random_backpressure",
+    "out_long_backpressure",
+    "out_sustained_rate",
+    "out_column_pass_never_throttled",
+]
+check_unique_suffixes(CASES)
+SOURCES = rtl_sources("arbor_dwt/arbor_dwt_out.v", "common/chk/arbor_hs_chk.sv", "arbor_dwt/chk/arbor_dwt_out_chk.sv")
+
+
+@pytest.mark.parametrize("parameters", [DEFAULT_PARAMETERS, WIDE_PARAMETERS], ids=["pix8", "pix12"])
+@pytest.mark.parametrize("testcase", CASES)
+def test_out(testcase, parameters):
+    seed = 1 + CASES.index(testcase)
+    run_unit_case("out", "arbor_dwt_out", SOURCES, parameters, "arbor_dwt.unit.test_out", testcase, seed)
