@@ -1,6 +1,6 @@
-=======================================
-arbor-dwt: wavelet front end, release 1
-=======================================
+=========================================
+arbor-dwt: wavelet front end, release 1.0
+=========================================
 
 .. contents::
    :local:
@@ -30,7 +30,8 @@ valid/ready port. Quantization and tier-1/tier-2 coding stay in software.
                          │ (lo, hi) pairs            │
                          ▼                           │
                         out ◄──── tags, marker ──────┘
-                         │  FIFO, lane mask, credits back to seq
+                         │  FIFO, output register, lane mask,
+                         │  credits back to seq
                          ▼
                   coef stream (3 x COEF_W + lanes, level, band, row, col,
                                last, abort)
@@ -88,9 +89,9 @@ sequencer      arbor_dwt_seq        tile FSM, descriptor, passes, addresses,
 lifting engine arbor_dwt_lift (x3)  streaming 1-D 5/3, 4 line contexts
 tile memory    arbor_sram_sp        single-port RAM wrapper (shared,
                (x3)                 rtl/common)
-output         arbor_dwt_out        beat FIFO, lane mask, abort marker,
-                                    credits
-checkers       arbor_dwt_\*_chk     bound SVA: handshakes, port ownership,
+output         arbor_dwt_out        beat FIFO, output register, lane
+                                    mask, abort marker, credits
+checkers       ``arbor_dwt_*_chk``  bound SVA: handshakes, port ownership,
                                     FSM legality, no wrap
 ============== ==================== =========================================
 
@@ -136,8 +137,25 @@ coef_abort     out   1                  abort marker
 ============== ===== ================== =====================================
 
 The APB port names follow the ``apb`` prefix convention of common APB
-verification components. All outputs come from flops or from a multiplexer
-whose select is a flop; no input reaches an output combinationally.
+verification components.
+
+Every output port comes straight from a flop, with no logic between the
+flop and the port, and no combinational path runs from any input port to
+any output port:
+
+=============== ==============================================================
+output          driven by
+=============== ==============================================================
+apb_prdata      read-data flop, loaded at the end of the setup phase (see
+                `Register map`_)
+apb_pslverr     error flop, loaded at the end of the setup phase
+apb_pready      tied to 1 (a constant: no flop, no path)
+irq             interrupt flop
+pix_ready       ingest ready flop
+coef_*          the output register of arbor_dwt_out (see `Flow control and
+                credits`_): coef_valid, coef_last and coef_abort are reset
+                flops, the other fields datapath flops loaded with the beat
+=============== ==============================================================
 
 Both streams follow the valid/ready rule: a beat transfers on a rising edge
 with valid and ready high; once valid is high it stays high, with the
@@ -148,9 +166,13 @@ Register map
 ============
 
 APB4, 32-bit data, byte addresses, zero wait states. The address is decoded
-and registered in the setup phase. An address that is not listed, or not a
-multiple of 4, is unmapped: the access completes with ``apb_pslverr`` high,
-read data zero and no side effect. Writes honour ``apb_pstrb`` per byte.
+in the setup phase and the decode is registered at its end, together with
+the error response and, for a read, the read data: a read returns the
+register values of its setup-phase cycle, which already include the effect
+of a write whose access phase ended before that cycle. An address that is
+not listed, or not a multiple of 4, is unmapped: the access completes with
+``apb_pslverr`` high, read data zero and no side effect. Outside the access
+phase of a read, ``apb_prdata`` is zero. Writes honour ``apb_pstrb`` per byte.
 Writes to read-only registers are ignored without error. Reserved bits read
 as zero.
 
@@ -177,6 +199,8 @@ offset name       access fields                                      reset
 0x24   IRQ_EN     RW     interrupt enable, STICKY layout             0
 0x28   TILE_CNT   RO     tiles completed, wraps at 2^32              0
 0x2C   ABORT_CNT  RO     abort markers sent, wraps at 2^32           0
+0x30   VERSION    RO     [7:0] MINOR = 0, [15:8] MAJOR = 1           const
+                         (release 1.0), value 0x00000100
 ====== ========== ====== =========================================== ========
 
 Reset values of the shadow and the active set: ENABLE 0, SIGNED 0, RCT 1,
@@ -185,7 +209,14 @@ read back as written (WIDTH and HEIGHT keep all 16 bits, so that any
 written value can be rejected; LEVELS keeps 4 bits). ACT_SIZE reads the
 active width and height in samples.
 
-STATUS: BUSY is 1 whenever PHASE is not IDLE. PENDING is 1 from an UPDATE
+VERSION reports the hardware release as MAJOR.MINOR, so that firmware can
+tell the revision: MAJOR changes with an incompatible change of the
+register map or of the streams, MINOR with a compatible one.
+
+STATUS: BUSY is 1 whenever PHASE is not IDLE, and also in the cycle in
+which an accepted START is passed to the sequencer (the sequencer leaves
+IDLE one cycle later), so a STATUS read that follows a START write reads
+BUSY = 1. PENDING is 1 from an UPDATE
 until a boundary or START consumes it. LEVEL is the level of the pass in
 progress (ROW, COL, DRAIN), else 0. PHASE codes:
 
@@ -421,6 +452,35 @@ physical word column, that is ``{row[ROW_W-1:0], wcol[WCOL_W-1:0]}``. A
 word holds two horizontally adjacent samples, the even column in bits
 ``[COEF_W-1:0]``.
 
+Each lane's memory is an instance of ``arbor_sram_sp``, the single-port
+RAM wrapper that the arbor blocks share (``rtl/common``). Simulation uses
+its behavioral array by default. The layout build defines ``ARBOR_ASAP7``:
+the wrapper then instantiates the ASAP7 fakeram7_2048x39 macro (2048 words
+of 39 bits; the WORD_W low bits are used and the rest written as zero) and
+fails to elaborate for a shape the macro cannot hold. Simulation of that
+build uses the project's own model of the macro
+(``rtl/common/asap7/fakeram7_2048x39.v``), written from the macro's Liberty
+and LEF views.
+
+What the design relies on, and what it must not:
+
+============================================ ==============================
+macro behaviour                              use by the design
+============================================ ==============================
+a read (chip enable high, write enable low)  relied on: mem_rdata is used
+at edge t returns the word in cycle t+1      in cycle t+1 only, and is
+                                             registered there before any
+                                             logic
+read data in the cycle after a write         undefined: never used
+read data in the cycle after a cycle with    undefined: never used
+chip enable low
+============================================ ==============================
+
+The macro model drives X in both undefined cases, so a design that used
+such data would carry X (random values under Verilator) into its outputs
+and fail its checks against the model; the behavioral array keeps the last
+word read, which the design must not rely on either.
+
 Load: pixel (r, c) goes to word (r, c/2); the ingest writes the word when
 its odd pixel arrives, all three lanes at the same address.
 
@@ -571,15 +631,73 @@ Flow control and credits
 ------------------------
 
 Backpressure never stalls a pipeline mid-flight: the path from SRAM to FIFO
-has no enable. The output FIFO holds OUT_FIFO_DEPTH = 32 beats and accepts
-up to two beats per clock (the lo and hi beat of one engine output). The
-sequencer keeps a credit count of free FIFO entries: it reserves, when it
-issues a read, the beats that read will create (0 in a row pass; in a
-column pass, for reads of rows 2, 4, .., H_k-2 and H_k-1, 3 below the last
-level and 4 at it, else 0), and 1 for a marker; the FIFO returns one credit per beat that
-leaves. A read is issued only when the credits cover it, so the FIFO never
-overflows and coef_ready low for any length, whole rows included, loses
-nothing. A consumer taking one beat per clock never throttles the passes.
+has no enable. A beat passes three registers of the output unit:
+
+::
+
+   seq_beat_* ──► input register ──► FIFO ──────────────► output register ──► coef_*
+   lift_lo/hi     (two slots:        OUT_FIFO_DEPTH = 32   (one beat; every
+                  lo, hi beat)       beats, 2 writes and   coef_* port is one
+                                     1 read per clock      of its flops)
+
+The input register takes the lo and hi beat of one engine output (or one
+marker) and writes them to the FIFO in the next cycle. The output register
+holds the beat on the port: coef_valid is its valid flop. It is loaded
+from the FIFO head in every cycle in which the FIFO holds a beat and the
+register is empty or its beat transfers (coef_valid and coef_ready high),
+and at no other time. So:
+
+- the register refills in the cycle it is emptied: with coef_ready high,
+  one beat leaves per clock for as long as the FIFO holds beats, and after
+  a stall the next beat is on the port in the cycle after the first
+  transfer, with no bubble;
+- once coef_valid is high, it and the payload stay unchanged until the
+  transfer (the valid/ready rule);
+- a beat whose tags are presented in cycle t is in the input register in
+  cycle t+1, in the FIFO in t+2 and on the port in t+3 at the earliest.
+
+The sequencer hands out credits, one per beat the output unit may hold.
+The credit pool is OUT_CREDITS = 32 credits, shared by the FIFO
+(OUT_FIFO_DEPTH = 32 entries) and the output register (one beat). A beat
+owns one credit from the cycle in which the read that creates it (or the
+marker) is issued until it transfers on the port; it keeps that credit in
+the engines, the input register, the FIFO and the output register alike.
+The unit returns the credit with out_pop, in the cycle after the transfer.
+The sequencer's count C of free credits is OUT_CREDITS after reset and, at
+every rising edge,
+
+::
+
+   C' = C + out_pop - take
+
+   take = beats created by the read issued in this cycle:
+            0 in a row pass, and in a column pass for reads of rows other
+            than 2, 4, .., H_k-2 and H_k-1;
+            3 for those rows below the last level, 4 at the last level
+          1 for a marker, 0 in a cycle that issues neither
+
+A read that creates beats is issued only when the registered flag "C of
+the previous cycle >= BEATS_PER_READ_MAX = 4" is set (reads are decided
+only in write slots and nothing is reserved in the read slot before, so C
+can only have grown since); a marker only when "C of the previous cycle >=
+1". Hence at every edge
+
+::
+
+   C + reserved beats not yet in the input register + input register beats
+     + FIFO count + output register (0 or 1) + out_pop  =  OUT_CREDITS
+
+So the output unit never holds more than 32 beats. The register is empty
+while the FIFO holds a beat only in the cycle after a write to an empty
+FIFO (two beats at most then); otherwise it holds one of the 32, so the
+FIFO itself holds at most 31 beats and is never written when full. (The
+32nd entry keeps the FIFO pointers plain binary counters that wrap by
+themselves: a 31-entry ring would put a compare and a second adder in the
+pointer update.) coef_ready low for any length, whole rows included, loses
+nothing, and with coef_ready low the output unit fills to 32 beats: 31 in
+the FIFO and one in the output register. The credit loop (read issue to
+out_pop) is shorter than 32 beats at one beat per clock, so a consumer
+taking one beat per clock never throttles the passes.
 
 Errors
 ======
@@ -677,9 +795,11 @@ cycle, so:
 - at most one carry-propagate adder or one magnitude compare per stage;
 - SRAM address, data, write enable and chip enable from flops (through the
   flop-selected ownership mux); SRAM read data registered before any logic;
-- APB address decode registered in the setup phase;
-- no combinational path from coef_ready to pix_ready, or from any input
-  port to any output port;
+- APB address decode, read data and error response registered at the end
+  of the setup phase;
+- every output port from a flop (``apb_pready`` is a constant);
+- no combinational path from any input port to any output port (coef_ready
+  reaches only flops of the output unit, so not pix_ready either);
 - credit checks compare registered counts.
 
 Unit interfaces
@@ -696,9 +816,9 @@ arbor_dwt_regs
 port                dir width       meaning
 =================== === =========== ===========================================
 apb_psel ..         in  --          APB slave inputs as at the top level
-apb_prdata,         out --          APB slave outputs as at the top level
-apb_pready,
-apb_pslverr
+apb_prdata,         out --          APB slave outputs as at the top level:
+apb_pready,                         apb_prdata and apb_pslverr flops,
+apb_pslverr                         apb_pready the constant 1
 regs_shd_enable     out 1           shadow ENABLE
 regs_shd_signed     out 1           shadow SIGNED
 regs_shd_rct        out 1           shadow RCT
@@ -838,7 +958,8 @@ seq_beat_col        out POS_W       *comb* subband column of both beats
 seq_beat_last       out 1           *comb* the hi beat is the tile's final beat
 seq_beat_lanes      out 3           lane mask of the tile
 seq_mark            out 1           pulse: write an abort marker
-out_pop             in  1           pulse: one beat left the FIFO (a credit)
+out_pop             in  1           pulse: a beat transferred on the port in
+                                    the cycle before (one credit back)
 =================== === =========== ===========================================
 
 The seq_beat_* tags are decoded from the sequencer's own tag pipeline, in
@@ -871,15 +992,33 @@ port                dir width       meaning
 seq_beat_*          in  --          beat tags (see arbor_dwt_seq)
 seq_mark            in  1           write an abort marker
 lift_lo, lift_hi    in  3 x COEF_W  engine outputs
-coef_*              --  --          output stream as at the top level
-out_pop             out 1           pulse: a beat transferred
-out_tile_done       out 1           pulse: a final beat (not a marker)
-                                    transferred
-out_abort_done      out 1           pulse: a marker transferred
+coef_*              --  --          output stream as at the top level, every
+                                    port a flop of the output register
+out_pop             out 1           pulse in the cycle after a transfer on
+                                    the port: one credit back
+out_tile_done       out 1           pulse with out_pop: the beat was a final
+                                    beat (not a marker)
+out_abort_done      out 1           pulse with out_pop: the beat was a marker
 =================== === =========== ===========================================
 
 When both beats of a cycle are valid the lo beat is written first.
-seq_mark never coincides with a beat.
+seq_mark never coincides with a beat. Timing, for tags presented in cycle
+t (see `Flow control and credits`_):
+
+::
+
+   cycle            t         t+1          t+2          t+3         t+4
+   seq_beat_*       lo, hi
+   input register             lo, hi
+   FIFO                                    lo, hi       hi
+   output register                                      lo          hi
+   coef_valid                                           1           1
+   coef_ready                                           1           1
+   out_pop                                                          1 (lo)
+
+The output register is loaded at a rising edge on which the FIFO holds a
+beat and the register is empty or transfers its beat; coef_valid falls only
+after a transfer with the FIFO empty.
 
 arbor_sram_sp
 -------------
@@ -887,9 +1026,9 @@ arbor_sram_sp
 Parameters ADDR_W, DATA_W. Ports ``clk``, ``mem_ce``, ``mem_we``,
 ``mem_addr``, ``mem_wdata``, ``mem_rdata``. On a rising edge with mem_ce:
 write when mem_we, else read. mem_rdata is valid in the cycle after a read
-and is used only then (the macro's output also changes on writes and is
-undefined after an idle cycle). The simulation model is behavioral; the
-layout build (``ARBOR_ASAP7``) maps it to the ASAP7 fakeram7_2048x39
+and is used only then (after a write, or after a cycle with mem_ce low, it
+is undefined; see `Tile memory`_). The default model is behavioral; with
+``ARBOR_ASAP7`` defined the wrapper maps to the ASAP7 fakeram7_2048x39
 macro and fails to build for a shape the macro cannot hold.
 
 Checkers
@@ -901,22 +1040,32 @@ checker              asserts
 arbor_hs_chk         generic: valid held and payload stable until ready
                      (bound for the pixel and the coefficient stream)
 arbor_dwt_apb_chk    APB: PENABLE only in an access phase after a setup
-                     phase, address and write data stable in it
+                     phase, address and write data stable in it; PSLVERR
+                     exactly on an unmapped address; read data zero outside
+                     the access phase of a read; ID and VERSION read their
+                     constants; START forwarded only from idle; sticky bits
+                     set only by their events, cleared only by a write of 1
 arbor_dwt_cfg_chk    the active set stays legal and changes only when a
                      validation accepts; done CFG_LAT after a request
 arbor_dwt_lift_chk   no adder result truncated (no wrap); outputs only
                      LIFT_LAT after a triggering sample, with its context
 arbor_dwt_ingest_chk pixel handshake; no write while idle; one end event
                      per tile
-arbor_dwt_seq_chk    FSM in a legal state; credits never above the FIFO
-                     depth; marker never with a beat; reads and writes in
-                     their slots; no pass starts with a write pending
-arbor_dwt_out_chk    FIFO never written when full; coefficient handshake;
-                     beats leave in order with their data (reference queue)
+arbor_dwt_seq_chk    FSM in a legal state; credits never above the credit
+                     pool OUT_CREDITS; marker never with a beat; reads and
+                     writes in their slots; no pass starts with a write
+                     pending
+arbor_dwt_out_chk    FIFO never written when full nor read when empty;
+                     coefficient handshake; beats leave in order with their
+                     data (reference queue); output register: valid and
+                     payload held until the transfer, loaded only when
+                     empty or transferring, refilled in the cycle it is
+                     emptied while the FIFO holds a beat (no bubble), its
+                     beat counted against the credit pool
 arbor_dwt_mem_chk    one owner drives the memory port; engine outputs agree
-                     with the sequencer's tags; credits conserved (credits,
-                     reserved beats, FIFO count and returns add up to the
-                     FIFO depth)
+                     with the sequencer's tags; credits conserved (free
+                     credits, reserved beats, input register, FIFO count,
+                     output register and returns add up to OUT_CREDITS)
 ==================== =======================================================
 
 Each checker file in ``rtl/arbor_dwt/chk`` ends with the ``bind`` statement that
@@ -960,7 +1109,9 @@ configuration               size or level change at a boundary; rejected at a
                             UPDATE; UPDATE as a boundary consumes PENDING;
                             shadow write and UPDATE on the last pixel
 flow control                coef_ready low for 64 cycles or more with a beat
-                            waiting; FIFO full; a read waiting for credits
+                            waiting; every credit held in the output unit
+                            (FIFO 31 beats and the output register); a read
+                            waiting for credits
 tiles                       RCT, bypass, GRAY, signed; 8 x 8 at two levels;
                             64 x 64 at LEVELS_MAX; non-square; 12-bit full
                             scale at three levels

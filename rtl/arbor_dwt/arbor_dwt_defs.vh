@@ -34,7 +34,10 @@ localparam integer CTX_W = 2;  // lifting line context, 0 to 3
 localparam integer LIFT_LAT = 4;  // lifting engine: input to output pair
 localparam integer CFG_LAT = 2;  // cfg: request to done
 localparam integer OUT_FIFO_DEPTH = 32;
-localparam integer OUT_CREDIT_W = $clog2(OUT_FIFO_DEPTH + 1);
+// Credit pool: beats the output unit may hold, FIFO and output register
+// together; the register's beat keeps its credit as a FIFO entry does.
+localparam integer OUT_CREDITS = 32;
+localparam integer OUT_CREDIT_W = $clog2(OUT_CREDITS + 1);
 localparam integer BEATS_PER_READ_MAX = 4;
 
 // ---------------------------------------------------------------------------
@@ -82,8 +85,16 @@ localparam [APB_ADDR_W-1:0] REG_STICKY = 8'h20;
 localparam [APB_ADDR_W-1:0] REG_IRQ_EN = 8'h24;
 localparam [APB_ADDR_W-1:0] REG_TILE_CNT = 8'h28;
 localparam [APB_ADDR_W-1:0] REG_ABORT_CNT = 8'h2C;
+localparam [APB_ADDR_W-1:0] REG_VERSION = 8'h30;
 
 localparam [31:0] ID_VALUE = 32'h4144_5754;  // "ADWT"
+// VERSION: hardware release MAJOR.MINOR
+localparam [7:0] VERSION_MAJOR = 8'd1;
+localparam [7:0] VERSION_MINOR = 8'd0;
+localparam integer VERSION_MINOR_LSB = 0;
+localparam integer VERSION_MAJOR_LSB = 8;
+localparam [31:0] VERSION_VALUE = ({24'd0, VERSION_MAJOR} << VERSION_MAJOR_LSB)
+    | ({24'd0, VERSION_MINOR} << VERSION_MINOR_LSB);
 
 // CFG and ACT_CFG fields
 localparam integer CFG_ENABLE_BIT = 0;

@@ -1,7 +1,7 @@
 // arbor-dwt output unit: registers up to two tagged beats per clock (or one
 // abort marker), applies the lane mask, queues them in a flop FIFO of
-// OUT_FIFO_DEPTH beats and drives the valid/ready coefficient stream.
-// Every transferred beat returns one credit to the sequencer (out_pop).
+// OUT_FIFO_DEPTH beats and drives the valid/ready coefficient stream from an
+// output register. Every transferred beat returns one credit (out_pop).
 
 module arbor_dwt_out (
     clk,
@@ -184,28 +184,42 @@ module arbor_dwt_out (
 
   // ---------------------------------------------------------------------------
   // FIFO: two writes (first slot at the write pointer, second slot after it)
-  // and one read per clock. The head entry drives the stream directly, so
-  // coef_* come from storage flops through a mux selected by the read
-  // pointer flop, and coef_valid is its own flop.
+  // and one read per clock into the output register. The output unit holds
+  // at most OUT_CREDITS beats, one of them in the output register whenever
+  // the FIFO holds three or more, so the FIFO never fills all its entries.
   // ---------------------------------------------------------------------------
   reg [BEAT_W-1:0] out_fifo_q[0:OUT_FIFO_DEPTH-1];
   reg [PTR_W-1:0] out_wr_ptr_q;
   reg [PTR_W-1:0] out_rd_ptr_q;
   reg [OUT_CREDIT_W-1:0] out_count_q;
-  reg out_valid_q;
+  reg out_fifo_valid_q;
+
+  // Output register: the beat on the port. Valid, last and abort are reset
+  // so that the stream's control outputs are defined from reset on; the
+  // other fields are payload, only seen with coef_valid.
+  reg out_head_valid_q;
+  reg out_head_last_q;
+  reg out_head_abort_q;
+  reg [BEAT_W-1:BEAT_COL_LSB] out_head_q;
 
   wire [PTR_W-1:0] out_second_slot_ptr;
   wire [1:0] out_write_count;
   wire out_read;
+  wire out_fifo_read;
   wire [2:0] out_count_event;
   reg [OUT_CREDIT_W-1:0] out_count_step;
-  wire out_valid_d;
-  wire [BEAT_W-1:0] out_head;
+  wire out_fifo_valid_d;
+  wire out_head_valid_d;
+  wire [BEAT_W-1:0] out_fifo_head;
 
   assign out_second_slot_ptr = out_wr_ptr_q + 1'b1;
   assign out_write_count = {1'b0, out_first_valid_s0} + {1'b0, out_second_valid_s0};
-  assign out_read = out_valid_q & coef_ready;
-  assign out_count_event = {out_write_count, out_read};
+  // The consumer takes the beat of the output register.
+  assign out_read = out_head_valid_q & coef_ready;
+  // The register takes the FIFO head when it is empty or is being emptied,
+  // so it refills in the cycle of a transfer and the stream has no bubble.
+  assign out_fifo_read = out_fifo_valid_q & (~out_head_valid_q | coef_ready);
+  assign out_count_event = {out_write_count, out_fifo_read};
 
   always @(posedge clk) begin
     if (out_first_valid_s0) begin
@@ -227,35 +241,61 @@ module arbor_dwt_out (
     endcase
   end
 
-  // Not empty next cycle: a write now, two or more entries, or one entry that
-  // is not read now.
-  assign out_valid_d = (out_write_count != 2'd0) | (out_count_q[OUT_CREDIT_W-1:1] != 0)
-      | (out_count_q[0] & ~out_read);
+  // FIFO not empty next cycle: a write now, two or more entries, or one
+  // entry that is not read now.
+  assign out_fifo_valid_d = (out_write_count != 2'd0) | (out_count_q[OUT_CREDIT_W-1:1] != 0)
+      | (out_count_q[0] & ~out_fifo_read);
+  // A beat in the output register next cycle: one is loaded now, or the one
+  // there does not transfer now.
+  assign out_head_valid_d = out_fifo_valid_q | (out_head_valid_q & ~coef_ready);
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       out_wr_ptr_q <= {PTR_W{1'b0}};
       out_rd_ptr_q <= {PTR_W{1'b0}};
-      out_count_q  <= {OUT_CREDIT_W{1'b0}};
-      out_valid_q  <= 1'b0;
+      out_count_q <= {OUT_CREDIT_W{1'b0}};
+      out_fifo_valid_q <= 1'b0;
     end else begin
       out_wr_ptr_q <= out_wr_ptr_q + {{(PTR_W - 2) {1'b0}}, out_write_count};
-      out_rd_ptr_q <= out_rd_ptr_q + {{(PTR_W - 1) {1'b0}}, out_read};
-      out_count_q  <= out_count_q + out_count_step;
-      out_valid_q  <= out_valid_d;
+      out_rd_ptr_q <= out_rd_ptr_q + {{(PTR_W - 1) {1'b0}}, out_fifo_read};
+      out_count_q <= out_count_q + out_count_step;
+      out_fifo_valid_q <= out_fifo_valid_d;
     end
   end
 
-  assign out_head   = out_fifo_q[out_rd_ptr_q];
-  assign coef_valid = out_valid_q;
-  assign coef_data  = out_head[BEAT_DATA_LSB+:DATA_W];
-  assign coef_lanes = out_head[BEAT_LANES_LSB+:LANES];
-  assign coef_level = out_head[BEAT_LEVEL_LSB+:LEVEL_W];
-  assign coef_band  = out_head[BEAT_BAND_LSB+:2];
-  assign coef_row   = out_head[BEAT_ROW_LSB+:POS_W];
-  assign coef_col   = out_head[BEAT_COL_LSB+:POS_W];
-  assign coef_last  = out_head[BEAT_LAST_BIT];
-  assign coef_abort = out_head[BEAT_ABORT_BIT];
+  assign out_fifo_head = out_fifo_q[out_rd_ptr_q];
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      out_head_valid_q <= 1'b0;
+      out_head_last_q  <= 1'b0;
+      out_head_abort_q <= 1'b0;
+    end else begin
+      out_head_valid_q <= out_head_valid_d;
+      if (out_fifo_read) begin
+        out_head_last_q  <= out_fifo_head[BEAT_LAST_BIT];
+        out_head_abort_q <= out_fifo_head[BEAT_ABORT_BIT];
+      end
+    end
+  end
+
+  // Payload is only seen on the port with coef_valid: no reset needed.
+  always @(posedge clk) begin
+    if (out_fifo_read) begin
+      out_head_q <= out_fifo_head[BEAT_W-1:BEAT_COL_LSB];
+    end
+  end
+
+  // Every coef_* port is a flop of the output register.
+  assign coef_valid = out_head_valid_q;
+  assign coef_data  = out_head_q[BEAT_DATA_LSB+:DATA_W];
+  assign coef_lanes = out_head_q[BEAT_LANES_LSB+:LANES];
+  assign coef_level = out_head_q[BEAT_LEVEL_LSB+:LEVEL_W];
+  assign coef_band  = out_head_q[BEAT_BAND_LSB+:2];
+  assign coef_row   = out_head_q[BEAT_ROW_LSB+:POS_W];
+  assign coef_col   = out_head_q[BEAT_COL_LSB+:POS_W];
+  assign coef_last  = out_head_last_q;
+  assign coef_abort = out_head_abort_q;
 
   // ---------------------------------------------------------------------------
   // Transfer events, registered: each pulse is high in the cycle after the

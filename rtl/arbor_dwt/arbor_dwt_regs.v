@@ -1,8 +1,8 @@
 // arbor-dwt register file: APB4 slave with zero wait states, shadow
 // configuration, command pulses, status, sticky events, interrupt, counters.
-// The address is decoded and registered in the setup phase, writes take
-// effect in the access phase, and read data leaves through a multiplexer
-// whose selects are flops, so no APB input reaches an output combinationally.
+// The address is decoded in the setup phase and the write selects, the error
+// response and the read data are registered at its end; writes take effect
+// in the access phase. Every APB output is a flop (PREADY a constant).
 module arbor_dwt_regs (
     clk,
     rst_n,
@@ -100,7 +100,8 @@ module arbor_dwt_regs (
   localparam integer SEL_IRQ_EN = 9;
   localparam integer SEL_TILE_CNT = 10;
   localparam integer SEL_ABORT_CNT = 11;
-  localparam integer SEL_COUNT = 12;
+  localparam integer SEL_VERSION = 12;
+  localparam integer SEL_COUNT = 13;
 
   localparam integer CNT_W = 32;
   localparam integer BYTE_W = 8;
@@ -143,12 +144,17 @@ module arbor_dwt_regs (
       REG_IRQ_EN: regs_decode_d[SEL_IRQ_EN] = 1'b1;
       REG_TILE_CNT: regs_decode_d[SEL_TILE_CNT] = 1'b1;
       REG_ABORT_CNT: regs_decode_d[SEL_ABORT_CNT] = 1'b1;
+      REG_VERSION: regs_decode_d[SEL_VERSION] = 1'b1;
       default: regs_decode_d = {SEL_COUNT{1'b0}};
     endcase
   end
 
-  // Selects live for exactly the access phase that follows the setup phase.
-  reg [SEL_COUNT-1:0] regs_rd_sel_q;
+  // Read selects of the setup phase of a read: the read data flop is loaded
+  // at its end, for exactly the access phase that follows.
+  wire [SEL_COUNT-1:0] regs_rd_sel_d =
+      (regs_apb_setup && !apb_pwrite) ? regs_decode_d : {SEL_COUNT{1'b0}};
+
+  // Write selects live for exactly the access phase that follows.
   reg regs_wr_cfg_q;
   reg regs_wr_size_q;
   reg regs_wr_cmd_q;
@@ -156,7 +162,6 @@ module arbor_dwt_regs (
   reg regs_wr_irq_en_q;
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      regs_rd_sel_q <= {SEL_COUNT{1'b0}};
       regs_wr_cfg_q <= 1'b0;
       regs_wr_size_q <= 1'b0;
       regs_wr_cmd_q <= 1'b0;
@@ -164,7 +169,6 @@ module arbor_dwt_regs (
       regs_wr_irq_en_q <= 1'b0;
       apb_pslverr <= 1'b0;
     end else begin
-      regs_rd_sel_q <= (regs_apb_setup && !apb_pwrite) ? regs_decode_d : {SEL_COUNT{1'b0}};
       regs_wr_cfg_q <= regs_apb_setup & apb_pwrite & regs_decode_d[SEL_CFG];
       regs_wr_size_q <= regs_apb_setup & apb_pwrite & regs_decode_d[SEL_SIZE];
       regs_wr_cmd_q <= regs_apb_setup & apb_pwrite & regs_decode_d[SEL_CMD];
@@ -300,9 +304,11 @@ module arbor_dwt_regs (
   end
 
   // ---------------------------------------------------------------------------
-  // Read data: AND-OR multiplexer with flop selects; CMD and reserved bits
-  // read as zero, and an unmapped access selects nothing.
+  // Read data: AND-OR multiplexer of the setup-phase selects into the read
+  // data flop; CMD and reserved bits read as zero, an unmapped access selects
+  // nothing, and the flop holds zero outside the access phase of a read.
   // ---------------------------------------------------------------------------
+  reg [APB_DATA_W-1:0] regs_rdata_d;
   reg [APB_DATA_W-1:0] regs_cfg_word;
   reg [APB_DATA_W-1:0] regs_size_word;
   reg [APB_DATA_W-1:0] regs_status_word;
@@ -322,8 +328,10 @@ module arbor_dwt_regs (
     regs_size_word[SIZE_WIDTH_LSB+:SIZE_W] = regs_shd_width;
     regs_size_word[SIZE_HEIGHT_LSB+:SIZE_W] = regs_shd_height;
 
+    // A forwarded START makes the sequencer busy one cycle later; BUSY
+    // covers that cycle, so a read that follows a START write sees it.
     regs_status_word = {APB_DATA_W{1'b0}};
-    regs_status_word[STATUS_BUSY_BIT] = seq_busy;
+    regs_status_word[STATUS_BUSY_BIT] = seq_busy | regs_start;
     regs_status_word[STATUS_PENDING_BIT] = regs_pending;
     regs_status_word[STATUS_PHASE_LSB+:PHASE_W] = seq_phase;
     regs_status_word[STATUS_LEVEL_LSB+:LEVEL_W] = seq_level;
@@ -346,17 +354,26 @@ module arbor_dwt_regs (
     regs_irq_en_word = {APB_DATA_W{1'b0}};
     regs_irq_en_word[STICKY_W-1:0] = regs_irq_en_q;
 
-    apb_prdata = ({APB_DATA_W{regs_rd_sel_q[SEL_ID]}} & ID_VALUE)
-        | ({APB_DATA_W{regs_rd_sel_q[SEL_PARAM]}} & PARAM_VALUE)
-        | ({APB_DATA_W{regs_rd_sel_q[SEL_CFG]}} & regs_cfg_word)
-        | ({APB_DATA_W{regs_rd_sel_q[SEL_SIZE]}} & regs_size_word)
-        | ({APB_DATA_W{regs_rd_sel_q[SEL_STATUS]}} & regs_status_word)
-        | ({APB_DATA_W{regs_rd_sel_q[SEL_ACT_CFG]}} & regs_act_cfg_word)
-        | ({APB_DATA_W{regs_rd_sel_q[SEL_ACT_SIZE]}} & regs_act_size_word)
-        | ({APB_DATA_W{regs_rd_sel_q[SEL_STICKY]}} & regs_sticky_word)
-        | ({APB_DATA_W{regs_rd_sel_q[SEL_IRQ_EN]}} & regs_irq_en_word)
-        | ({APB_DATA_W{regs_rd_sel_q[SEL_TILE_CNT]}} & regs_tile_cnt_q)
-        | ({APB_DATA_W{regs_rd_sel_q[SEL_ABORT_CNT]}} & regs_abort_cnt_q);
+    regs_rdata_d = ({APB_DATA_W{regs_rd_sel_d[SEL_ID]}} & ID_VALUE)
+        | ({APB_DATA_W{regs_rd_sel_d[SEL_PARAM]}} & PARAM_VALUE)
+        | ({APB_DATA_W{regs_rd_sel_d[SEL_CFG]}} & regs_cfg_word)
+        | ({APB_DATA_W{regs_rd_sel_d[SEL_SIZE]}} & regs_size_word)
+        | ({APB_DATA_W{regs_rd_sel_d[SEL_STATUS]}} & regs_status_word)
+        | ({APB_DATA_W{regs_rd_sel_d[SEL_ACT_CFG]}} & regs_act_cfg_word)
+        | ({APB_DATA_W{regs_rd_sel_d[SEL_ACT_SIZE]}} & regs_act_size_word)
+        | ({APB_DATA_W{regs_rd_sel_d[SEL_STICKY]}} & regs_sticky_word)
+        | ({APB_DATA_W{regs_rd_sel_d[SEL_IRQ_EN]}} & regs_irq_en_word)
+        | ({APB_DATA_W{regs_rd_sel_d[SEL_TILE_CNT]}} & regs_tile_cnt_q)
+        | ({APB_DATA_W{regs_rd_sel_d[SEL_ABORT_CNT]}} & regs_abort_cnt_q)
+        | ({APB_DATA_W{regs_rd_sel_d[SEL_VERSION]}} & VERSION_VALUE);
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      apb_prdata <= {APB_DATA_W{1'b0}};
+    end else begin
+      apb_prdata <= regs_rdata_d;
+    end
   end
 
 endmodule

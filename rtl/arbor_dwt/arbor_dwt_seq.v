@@ -144,7 +144,7 @@ module arbor_dwt_seq (
   localparam [2:0] BEATS_AT_LAST = 3'd4;
   localparam [2:0] BEATS_MARKER = 3'd1;
   localparam [2:0] BEATS_NONE = 3'd0;
-  localparam [OUT_CREDIT_W-1:0] CREDIT_FULL = OUT_FIFO_DEPTH[OUT_CREDIT_W-1:0];
+  localparam [OUT_CREDIT_W-1:0] CREDIT_FULL = OUT_CREDITS[OUT_CREDIT_W-1:0];
   localparam [OUT_CREDIT_W-1:0] CREDIT_READ_MIN = BEATS_PER_READ_MAX[OUT_CREDIT_W-1:0];
   // Steps of the credit count, two's complement.
   localparam [OUT_CREDIT_W-1:0] CREDIT_KEEP = {OUT_CREDIT_W{1'b0}};
@@ -258,8 +258,8 @@ module arbor_dwt_seq (
   // Port schedule: high in read slots, low in write slots.
   reg seq_read_slot_q;
 
-  // Credits: free output-FIFO entries not yet reserved, and two registered
-  // compares of it.
+  // Credits: free places of the output unit (FIFO entries and the output
+  // register) not yet reserved, and two registered compares of it.
   reg [OUT_CREDIT_W-1:0] seq_credit_q;
   reg seq_credit_read_ok_q;
   reg seq_credit_mark_ok_q;

@@ -1,6 +1,7 @@
 // arbor-dwt APB and register-file checker: setup/access sequencing, stable
-// transfer signals, PSLVERR exactly on an unmapped or unaligned address with
-// read data zero, START forwarded exactly when the sequencer was idle at its
+// transfer signals, PSLVERR exactly on an unmapped or unaligned address, read
+// data zero outside a read's access phase and on an error, ID and VERSION
+// constants, START forwarded exactly when the sequencer was idle at its
 // write, and sticky bits changed only by their event or a write-one clear.
 module arbor_dwt_apb_chk (
     clk,
@@ -69,7 +70,7 @@ module arbor_dwt_apb_chk (
 
   wire chk_aligned = (chk_addr_q[1:0] == 2'b00);
   wire chk_listed = chk_addr_q inside {REG_ID, REG_PARAM, REG_CFG, REG_SIZE, REG_CMD, REG_STATUS,
-      REG_ACT_CFG, REG_ACT_SIZE, REG_STICKY, REG_IRQ_EN, REG_TILE_CNT, REG_ABORT_CNT};
+      REG_ACT_CFG, REG_ACT_SIZE, REG_STICKY, REG_IRQ_EN, REG_TILE_CNT, REG_ABORT_CNT, REG_VERSION};
   wire chk_unmapped = !(chk_listed && chk_aligned);
 
   // disable iff samples rst_n on the clock while the unit's flops use it as
@@ -119,6 +120,23 @@ module arbor_dwt_apb_chk (
   assert property (@(posedge clk) disable iff (!rst_n)
       apb_access && !apb_pwrite && chk_unmapped |-> apb_prdata == {APB_DATA_W{1'b0}})
   else $error("APB: erroring read returned non-zero data");
+
+  // Read data is a flop loaded at the end of a read's setup phase, and zero
+  // otherwise, so the bus sees nothing outside a read's access phase.
+  a_read_data_only_in_read :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !(apb_access && !apb_pwrite) |-> apb_prdata == {APB_DATA_W{1'b0}})
+  else $error("APB: PRDATA %h outside the access phase of a read", apb_prdata);
+
+  a_read_id :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      apb_access && !apb_pwrite && chk_addr_q == REG_ID |-> apb_prdata == ID_VALUE)
+  else $error("APB: ID read %h", apb_prdata);
+
+  a_read_version :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      apb_access && !apb_pwrite && chk_addr_q == REG_VERSION |-> apb_prdata == VERSION_VALUE)
+  else $error("APB: VERSION read %h, release %0d.%0d", apb_prdata, VERSION_MAJOR, VERSION_MINOR);
 
   // ---------------------------------------------------------------------------
   // Register file (the specification, sections Commands and Register map)

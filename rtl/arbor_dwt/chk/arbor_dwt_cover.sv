@@ -80,7 +80,9 @@ module arbor_dwt_cover (
   localparam int STALL_CYCLES = MAX_TILE;
   localparam int STALL_W = $clog2(STALL_CYCLES + 1);
   localparam logic [STALL_W-1:0] STALL_DONE = STALL_CYCLES[STALL_W-1:0];
-  localparam logic [OUT_CREDIT_W-1:0] FIFO_FULL = OUT_FIFO_DEPTH[OUT_CREDIT_W-1:0];
+  // Every credit held in the output unit: the FIFO one short of the pool,
+  // the last beat in the output register.
+  localparam logic [OUT_CREDIT_W-1:0] FIFO_FULL = OUT_CREDITS[OUT_CREDIT_W-1:0] - 1'b1;
 
   input logic clk;
   // disable iff samples the asynchronous reset on the clock, as a checker
@@ -277,8 +279,8 @@ module arbor_dwt_cover (
   // ---------------------------------------------------------------------------
   c_backpressure_whole_row :
   cover property (@(posedge clk) disable iff (!rst_n) stall_cycles_q == STALL_DONE);
-  c_fifo_full :
-  cover property (@(posedge clk) disable iff (!rst_n) out_count_q == FIFO_FULL);
+  c_output_unit_full :
+  cover property (@(posedge clk) disable iff (!rst_n) out_count_q == FIFO_FULL && coef_valid);
   c_read_waits_for_credit :
   cover property (@(posedge clk) disable iff (!rst_n) seq_credit_stall);
 

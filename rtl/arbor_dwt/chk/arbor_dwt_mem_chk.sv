@@ -83,11 +83,12 @@ module arbor_dwt_mem_chk (
 endmodule
 
 // Credit conservation across the sequencer and the output unit, bound to the
-// top level to see both. Every FIFO entry is, in each cycle, exactly one of:
-// a free credit; reserved by a read or marker whose beat has not yet been
+// top level to see both. Every credit of the pool is, in each cycle, exactly
+// one of: free; reserved by a read or marker whose beat has not yet been
 // handed to the output unit; a beat in the output unit's input register; a
-// beat in the FIFO; or a beat that left the FIFO whose credit (out_pop, a
-// flop) reaches the count at the next edge. Like the engine checks above it
+// beat in the FIFO; the beat in the output register; or a beat that
+// transferred whose credit (out_pop, a flop) reaches the count at the next
+// edge. Like the engine checks above it
 // spans two units, so it is bound to the top level from this file, under
 // its own module name.
 /* verilator lint_off DECLFILENAME */
@@ -105,6 +106,7 @@ module arbor_dwt_credit_chk (
     out_first_valid_s0,
     out_second_valid_s0,
     out_count_q,
+    out_head_valid_q,
     out_pop
 );
   parameter PIX_W = 8;
@@ -125,6 +127,7 @@ module arbor_dwt_credit_chk (
   input logic out_first_valid_s0;
   input logic out_second_valid_s0;
   input logic [OUT_CREDIT_W-1:0] out_count_q;
+  input logic out_head_valid_q;
   input logic out_pop;
 
   // Beats reserved in this cycle (a read's beats, or one for a marker) and
@@ -148,19 +151,20 @@ module arbor_dwt_credit_chk (
   int chk_credits_accounted;
   assign chk_staged_beats = int'(out_first_valid_s0) + int'(out_second_valid_s0);
   assign chk_credits_accounted = int'(seq_credit_q) + chk_reserved_q + chk_staged_beats
-      + int'(out_count_q) + int'(out_pop);
+      + int'(out_count_q) + int'(out_head_valid_q) + int'(out_pop);
 
   a_credits_conserved :
-  assert property (@(posedge clk) disable iff (!rst_n) chk_credits_accounted == OUT_FIFO_DEPTH)
+  assert property (@(posedge clk) disable iff (!rst_n) chk_credits_accounted == OUT_CREDITS)
   else
     $error(
-        "credits not conserved: %0d free + %0d reserved + %0d staged + %0d in FIFO + %0d popped != %0d",
+        "credits not conserved: %0d free + %0d reserved + %0d staged + %0d in FIFO + %0d in register + %0d popped != %0d",
         seq_credit_q,
         chk_reserved_q,
         chk_staged_beats,
         out_count_q,
+        out_head_valid_q,
         out_pop,
-        OUT_FIFO_DEPTH
+        OUT_CREDITS
     );
 
   // A beat handed over without a reservation would show as a negative count.
@@ -215,5 +219,6 @@ bind arbor_dwt arbor_dwt_credit_chk #(
     .out_first_valid_s0(u_out.out_first_valid_s0),
     .out_second_valid_s0(u_out.out_second_valid_s0),
     .out_count_q(u_out.out_count_q),
+    .out_head_valid_q(u_out.out_head_valid_q),
     .out_pop(out_pop)
 );

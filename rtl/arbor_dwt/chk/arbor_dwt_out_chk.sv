@@ -1,8 +1,8 @@
-// arbor-dwt output unit checker: FIFO never written beyond its depth and its
-// pointers the count apart, no marker with a beat at the inputs, every beat
-// leaving in order with the data it entered (reference queue), coefficient
-// handshake and beat format, and the transfer events returned to the
-// sequencer and the registers.
+// arbor-dwt output unit checker: FIFO never written beyond its depth nor read
+// empty, its pointers the count apart; the output register held until its
+// transfer, refilled without a bubble and within the credit pool; every beat
+// leaving in order with the data it entered (reference queue); handshake,
+// beat format and the transfer events returned to the sequencer and regs.
 module arbor_dwt_out_chk (
     clk,
     rst_n,
@@ -34,7 +34,9 @@ module arbor_dwt_out_chk (
     out_count_q,
     out_write_count,
     out_wr_ptr_q,
-    out_rd_ptr_q
+    out_rd_ptr_q,
+    out_fifo_valid_q,
+    out_fifo_read
 );
   parameter PIX_W = 8;
   parameter MAX_TILE = 64;
@@ -76,9 +78,16 @@ module arbor_dwt_out_chk (
   input wire [1:0] out_write_count;
   input wire [FIFO_PTR_W-1:0] out_wr_ptr_q;
   input wire [FIFO_PTR_W-1:0] out_rd_ptr_q;
+  input wire out_fifo_valid_q;
+  input wire out_fifo_read;
 
   localparam [OUT_CREDIT_W:0] FIFO_DEPTH_BEATS = OUT_FIFO_DEPTH[OUT_CREDIT_W:0];
+  localparam [OUT_CREDIT_W:0] CREDIT_POOL = OUT_CREDITS[OUT_CREDIT_W:0];
 
+  // The beat on the port, in the FIFO's word layout.
+  wire [BEAT_W-1:0] coef_beat = {
+    coef_data, coef_lanes, coef_level, coef_band, coef_row, coef_col, coef_last, coef_abort
+  };
   wire coef_transfer = coef_valid && coef_ready;
   wire final_transfer = coef_transfer && coef_last && !coef_abort;
   wire marker_transfer = coef_transfer && coef_abort;
@@ -102,9 +111,48 @@ module arbor_dwt_out_chk (
       chk_ptr_distance == out_count_q[FIFO_PTR_W-1:0])
   else $error("FIFO pointers %0d apart, count %0d", chk_ptr_distance, out_count_q);
 
-  a_valid_when_not_empty :
-  assert property (@(posedge clk) disable iff (!rst_n) coef_valid == (out_count_q != 0))
-  else $error("coef_valid disagrees with the FIFO occupancy");
+  a_fifo_valid_when_not_empty :
+  assert property (@(posedge clk) disable iff (!rst_n) out_fifo_valid_q == (out_count_q != 0))
+  else $error("FIFO valid flag disagrees with the FIFO occupancy");
+
+  a_fifo_no_underflow :
+  assert property (@(posedge clk) disable iff (!rst_n) out_fifo_read |-> out_count_q != 0)
+  else $error("output FIFO read while empty");
+
+  // ---------------------------------------------------------------------------
+  // Output register (the specification, section Flow control and credits)
+  // ---------------------------------------------------------------------------
+  // The register's beat keeps its credit: input stage, FIFO and register
+  // together never hold more beats than the pool has credits.
+  wire [OUT_CREDIT_W:0] chk_unit_beats = fill_after_write + (OUT_CREDIT_W + 1)'(coef_valid);
+
+  a_register_beat_owns_credit :
+  assert property (@(posedge clk) disable iff (!rst_n) chk_unit_beats <= CREDIT_POOL)
+  else
+    $error("output unit holds %0d beats, more than the %0d credits", chk_unit_beats, OUT_CREDITS);
+
+  // Loaded only when empty or when its beat transfers in the same cycle, so
+  // a stalled beat is never overwritten.
+  a_register_load_when_free :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      out_fifo_read |-> (!coef_valid || coef_ready))
+  else $error("output register loaded over a beat that did not transfer");
+
+  // Valid and payload of the register held until the transfer: the
+  // handshake checker on the coefficient stream below, whose every port is
+  // a flop of this register.
+
+  // The register refills from the FIFO in the cycle it is emptied, and takes
+  // the FIFO head at once when it is empty: no bubble while beats wait.
+  a_register_no_bubble :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (out_fifo_valid_q && (!coef_valid || coef_ready)) |=> coef_valid)
+  else $error("bubble on the port with a beat waiting in the FIFO");
+
+  a_register_empties_only_when_drained :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (coef_valid && !(coef_ready && !out_fifo_valid_q)) |=> coef_valid)
+  else $error("coef_valid fell without a transfer that drained the output unit");
 
   // Input contract of this unit: a marker comes alone. The sequencer checker
   // asserts the same at its outputs in the full design; this one also holds
@@ -169,6 +217,7 @@ module arbor_dwt_out_chk (
   logic [REF_PTR_W-1:0] ref_rd_ptr_q;
   logic [REF_COUNT_W-1:0] ref_count_q;
   logic [1:0] ref_pushed_q;
+  logic [1:0] ref_pushed_s1;
   // The hi beat goes after the lo beat of the same cycle.
   wire [REF_PTR_W-1:0] ref_hi_ptr = ref_wr_ptr_q + REF_PTR_W'(seq_beat_lo_valid);
 
@@ -186,22 +235,21 @@ module arbor_dwt_out_chk (
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      ref_wr_ptr_q <= '0;
-      ref_rd_ptr_q <= '0;
-      ref_count_q  <= '0;
-      ref_pushed_q <= '0;
+      ref_wr_ptr_q  <= '0;
+      ref_rd_ptr_q  <= '0;
+      ref_count_q   <= '0;
+      ref_pushed_q  <= '0;
+      ref_pushed_s1 <= '0;
     end else begin
-      ref_wr_ptr_q <= ref_wr_ptr_q + REF_PTR_W'(ref_push_count);
-      ref_rd_ptr_q <= ref_rd_ptr_q + REF_PTR_W'(coef_transfer);
-      ref_count_q  <= ref_count_q + REF_COUNT_W'(ref_push_count) - REF_COUNT_W'(coef_transfer);
-      ref_pushed_q <= ref_push_count;
+      ref_wr_ptr_q  <= ref_wr_ptr_q + REF_PTR_W'(ref_push_count);
+      ref_rd_ptr_q  <= ref_rd_ptr_q + REF_PTR_W'(coef_transfer);
+      ref_count_q   <= ref_count_q + REF_COUNT_W'(ref_push_count) - REF_COUNT_W'(coef_transfer);
+      ref_pushed_q  <= ref_push_count;
+      ref_pushed_s1 <= ref_pushed_q;
     end
   end
 
   wire [BEAT_W-1:0] ref_head = ref_queue[ref_rd_ptr_q];
-  wire [BEAT_W-1:0] coef_beat = {
-    coef_data, coef_lanes, coef_level, coef_band, coef_row, coef_col, coef_last, coef_abort
-  };
 
   a_reference_no_overflow :
   assert property (@(posedge clk) disable iff (!rst_n) ref_count_q <= REF_DEPTH_BEATS)
@@ -220,11 +268,12 @@ module arbor_dwt_out_chk (
         ref_count_q
     );
 
-  // Beats taken before the last rising edge have passed the input stage and
-  // must be on offer: none is lost or held back.
+  // Beats taken before the last two rising edges have passed the input stage
+  // and the FIFO write, so one of them must be on offer: none is lost or
+  // held back.
   a_no_beat_held_back :
   assert property (@(posedge clk) disable iff (!rst_n)
-      (ref_count_q > REF_COUNT_W'(ref_pushed_q)) |-> coef_valid)
+      (ref_count_q > REF_COUNT_W'(ref_pushed_q) + REF_COUNT_W'(ref_pushed_s1)) |-> coef_valid)
   else $error("%0d beats taken by the output unit, but none offered", ref_count_q);
 
   arbor_hs_chk #(
@@ -320,5 +369,7 @@ bind arbor_dwt_out arbor_dwt_out_chk #(
     .out_count_q(out_count_q),
     .out_write_count(out_write_count),
     .out_wr_ptr_q(out_wr_ptr_q),
-    .out_rd_ptr_q(out_rd_ptr_q)
+    .out_rd_ptr_q(out_rd_ptr_q),
+    .out_fifo_valid_q(out_fifo_valid_q),
+    .out_fifo_read(out_fifo_read)
 );

@@ -1,5 +1,5 @@
 // arbor-dwt sequencer checker: tile FSM legal; output credits within the
-// FIFO depth, never more taken than free, reserved exactly for the beats in
+// credit pool, never more taken than free, reserved exactly for the beats in
 // the pipeline and covering every read; marker never with a beat; reads and
 // writes in their slots; passes started after the previous pass's writes;
 // memory port driven only while owned; loads started only from a boundary.
@@ -71,7 +71,7 @@ module arbor_dwt_seq_chk (
     ST_FLUSH,
     ST_MARK
   };
-  localparam logic [OUT_CREDIT_W-1:0] CREDIT_FULL = OUT_FIFO_DEPTH[OUT_CREDIT_W-1:0];
+  localparam logic [OUT_CREDIT_W-1:0] CREDIT_FULL = OUT_CREDITS[OUT_CREDIT_W-1:0];
   // Pair-tag stages ahead of the engine outputs (s0 .. s3).
   localparam integer TAG_STAGES = LIFT_LAT;
 
@@ -164,9 +164,9 @@ module arbor_dwt_seq_chk (
   // ---------------------------------------------------------------------------
   // Credits and the marker
   // ---------------------------------------------------------------------------
-  a_credit_within_depth :
+  a_credit_within_pool :
   assert property (@(posedge clk) disable iff (!rst_n) seq_credit_q <= CREDIT_FULL)
-  else $error("credit count %0d above the FIFO depth (or below zero)", seq_credit_q);
+  else $error("credit count %0d above the credit pool (or below zero)", seq_credit_q);
 
   a_read_covered_by_credit :
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -1,7 +1,9 @@
 // Formal harness of the register file: PSLVERR exactly in the access phase of
-// an unmapped or unaligned address, START forwarded only when seq_busy was low
-// at its access, and sticky bits that change only by their event or by a
-// write-one clear. The APB requester is held to the APB4 protocol.
+// an unmapped or unaligned address, read data only in a read's access phase
+// (constants for ID and VERSION, STICKY as of the setup phase), START
+// forwarded only when seq_busy was low at its access, and sticky bits that
+// change only by their event or by a write-one clear. The APB requester is
+// held to the APB4 protocol.
 
 module arbor_dwt_regs_formal (
     clk,
@@ -35,7 +37,7 @@ module arbor_dwt_regs_formal (
   `include "arbor_dwt_defs.vh"
 
   // Highest mapped offset (ABORT_CNT).
-  localparam [APB_ADDR_W-1:0] LAST_OFFSET = 8'h2C;
+  localparam [APB_ADDR_W-1:0] LAST_OFFSET = 8'h30;
 
   input wire clk;
   input wire rst_n;
@@ -202,6 +204,25 @@ module arbor_dwt_regs_formal (
   regs_pslverr_on_unmapped_access :
   assert property (@(posedge clk) !(apb_access && apb_unmapped) || apb_pslverr);
 
+  // Read data: zero outside the access phase of a read; the constants of ID
+  // and VERSION; STICKY as it was in the setup phase, reserved bits zero.
+  wire apb_read = apb_access && !apb_pwrite;
+  wire [APB_DATA_W-1:0] sticky_read_word = {{(APB_DATA_W - STICKY_W) {1'b0}}, sticky_q};
+
+  regs_rdata_only_in_read :
+  assert property (@(posedge clk) apb_read || (apb_prdata == {APB_DATA_W{1'b0}}));
+
+  regs_rdata_id :
+  assert property (@(posedge clk) !(apb_read && (apb_paddr == REG_ID)) || (apb_prdata == ID_VALUE));
+
+  regs_rdata_version :
+  assert property (@(posedge clk)
+      !(apb_read && (apb_paddr == REG_VERSION)) || (apb_prdata == VERSION_VALUE));
+
+  regs_rdata_sticky_of_setup :
+  assert property (@(posedge clk)
+      !(apb_read && (apb_paddr == REG_STICKY)) || (apb_prdata == sticky_read_word));
+
   // START is forwarded, the cycle after its access, exactly when seq_busy
   // was low at that access.
   regs_start_only_not_busy :
@@ -231,6 +252,8 @@ module arbor_dwt_regs_formal (
   // a forwarded START, a sticky bit cleared, and an event beating a clear.
   // ---------------------------------------------------------------------------
   cover property (@(posedge clk) apb_pslverr);
+  cover property (@(posedge clk) apb_read && (apb_paddr == REG_VERSION));
+  cover property (@(posedge clk) apb_read && (apb_paddr == REG_STICKY) && (sticky_q != 0));
   cover property (@(posedge clk) regs_start);
   cover property (@(posedge clk) (sticky_q & ~sticky_now) != {STICKY_W{1'b0}});
   cover property (@(posedge clk) (sticky_q & sticky_clear_q & sticky_event_q) != {STICKY_W{1'b0}});

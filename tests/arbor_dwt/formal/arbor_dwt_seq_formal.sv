@@ -1,5 +1,5 @@
-// Formal harness of the sequencer: tile FSM legal, output-FIFO credits within
-// the FIFO depth and never overspent, port access only while owned and in its
+// Formal harness of the sequencer: tile FSM legal, output credits within the
+// credit pool and never overspent, port access only while owned and in its
 // slot, marker never with a beat. The configuration, ingest and output units
 // are free inputs held to their obligations in the specification.
 
@@ -46,7 +46,7 @@ module arbor_dwt_seq_formal (
   localparam [3:0] ST_MARK = 4'd9;
   // One bit wider than the credit count, so that a model overflow shows.
   localparam integer BEATS_W = OUT_CREDIT_W + 1;
-  localparam [BEATS_W-1:0] FIFO_DEPTH = OUT_FIFO_DEPTH[BEATS_W-1:0];
+  localparam [BEATS_W-1:0] CREDIT_POOL = OUT_CREDITS[BEATS_W-1:0];
 
   input wire clk;
   input wire rst_n;
@@ -202,7 +202,7 @@ module arbor_dwt_seq_formal (
 
   // The output unit returns a credit only for a beat that exists: a beat or
   // marker the sequencer sent in an earlier cycle and that was not popped.
-  // This is looser than the real FIFO, which needs three cycles.
+  // This is looser than the real output unit, which needs four cycles.
   reg [BEATS_W-1:0] beats_outstanding_q;
   wire [1:0] beats_sent = {1'b0, seq_beat_lo_valid} + {1'b0, seq_beat_hi_valid} + {1'b0, seq_mark};
   always @(posedge clk or negedge rst_n) begin
@@ -270,17 +270,18 @@ module arbor_dwt_seq_formal (
       || (dut.seq_state_q == ST_DRAIN) || (dut.seq_state_q == ST_FLUSH)
       || (dut.seq_state_q == ST_MARK));
 
-  // Credits: never above the depth (an underflow would wrap above it too),
+  // Credits: never above the pool (an underflow would wrap above it too),
   // never more taken in a cycle than are free, and free credits plus beats
-  // sent but not yet popped never above the depth (the FIFO cannot overflow).
-  seq_credit_within_depth :
-  assert property (@(posedge clk) credit_wide <= FIFO_DEPTH);
+  // sent but not yet popped never above the pool (the output unit cannot
+  // overflow).
+  seq_credit_within_pool :
+  assert property (@(posedge clk) credit_wide <= CREDIT_POOL);
 
   seq_credit_no_underflow :
   assert property (@(posedge clk) take_wide <= dut.seq_credit_q);
 
   seq_credit_conserved :
-  assert property (@(posedge clk) (credit_wide + beats_outstanding_q) <= FIFO_DEPTH);
+  assert property (@(posedge clk) (credit_wide + beats_outstanding_q) <= CREDIT_POOL);
 
   // Bookkeeping that makes the credit properties inductive: every credit is
   // free, reserved by a read or marker still in the pipeline, or held by a
@@ -288,12 +289,12 @@ module arbor_dwt_seq_formal (
   seq_reserved_in_pipeline :
   assert property (@(posedge clk) beats_reserved_q == beats_in_pipeline);
 
-  seq_outstanding_within_depth :
-  assert property (@(posedge clk) beats_outstanding_q <= FIFO_DEPTH);
+  seq_outstanding_within_pool :
+  assert property (@(posedge clk) beats_outstanding_q <= CREDIT_POOL);
 
   seq_credits_all_accounted :
   assert property (@(posedge clk)
-      (credit_wide + beats_reserved_q + beats_outstanding_q) == FIFO_DEPTH);
+      (credit_wide + beats_reserved_q + beats_outstanding_q) == CREDIT_POOL);
 
   seq_read_covered_by_credit :
   assert property (@(posedge clk) !dut.seq_rd_issue || (rd_beats_wide <= dut.seq_credit_q));

@@ -20,6 +20,7 @@ REG_STICKY = 0x20
 REG_IRQ_EN = 0x24
 REG_TILE_CNT = 0x28
 REG_ABORT_CNT = 0x2C
+REG_VERSION = 0x30
 MAPPED_OFFSETS = (
     REG_ID,
     REG_PARAM,
@@ -33,9 +34,12 @@ MAPPED_OFFSETS = (
     REG_IRQ_EN,
     REG_TILE_CNT,
     REG_ABORT_CNT,
+    REG_VERSION,
 )
 
 ID_VALUE = 0x41445754  # "ADWT"
+# Release 1.0: [15:8] MAJOR = 1, [7:0] MINOR = 0.
+VERSION_VALUE = 0x00000100
 
 CMD_START = 1 << 0
 CMD_UPDATE = 1 << 1
@@ -149,6 +153,9 @@ class DwtRegs:
     # Named registers ----------------------------------------------------------
     async def read_id(self):
         return await self.read(REG_ID)
+
+    async def read_version(self):
+        return await self.read(REG_VERSION)
 
     async def read_param(self):
         value = await self.read(REG_PARAM)

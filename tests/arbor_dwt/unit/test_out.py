@@ -1,14 +1,15 @@
 """Unit tests of the output unit arbor_dwt_out, with the bench playing the
 sequencer (beat tags, engine data, markers, credits counted from out_pop)
 and the DMA consumer (coef_ready): order, lane masking, marker format,
-the done pulses, no loss under backpressure and one beat per clock.
+the done pulses, no loss under backpressure, one beat per clock, and the
+output register's timing cycle by cycle (latency, credits, no bubble).
 """
 
 import random
 from collections import deque
 
 import pytest
-from cocotb.triggers import FallingEdge
+from cocotb.triggers import FallingEdge, Timer
 
 from arbor_dwt.model.dwt_model import (
     BAND_HH,
@@ -34,6 +35,14 @@ from arbor_dwt.unit.bench import (
 )
 
 OUT_FIFO_DEPTH = 32
+# The credit pool the FIFO and the output register share, and the most beats
+# the FIFO itself then holds (the specification, section Flow control and
+# credits).
+OUT_CREDITS = 32
+FIFO_MOST = OUT_CREDITS - 1
+# Cycles from the cycle a beat's tags are presented to the first cycle it can
+# be on the port: input register, FIFO, output register.
+PORT_LATENCY = 3
 BEAT_TAGS = ("seq_beat_band_lo", "seq_beat_band_hi", "seq_beat_level", "seq_beat_row", "seq_beat_col")
 IDLE_INPUTS = {
     "seq_beat_lo_valid": 0,
@@ -106,6 +115,43 @@ def tile_outputs(width, height, levels, lanes):
     return outputs
 
 
+class PortTimingModel:
+    """The three registers of the output unit as the specification times them
+    (section Flow control and credits, and the timing table of section Unit
+    interfaces, arbor_dwt_out): beats presented in cycle t are in the input
+    register in t+1 and in the FIFO in t+2; the output register is loaded at
+    every rising edge on which the FIFO holds a beat and the register is
+    empty or transfers its beat, and at no other time; coef_valid is its
+    valid flop. From the bench's stimulus alone it gives coef_valid and the
+    payload of every cycle."""
+
+    def __init__(self):
+        self.input = []
+        self.fifo = deque()
+        self.output = None
+        self.fifo_most = 0
+
+    def check(self, cycle, valid, payload):
+        expected_valid = int(self.output is not None)
+        assert valid == expected_valid, (
+            f"cycle {cycle}: coef_valid {valid}, the output register timing gives {expected_valid} "
+            f"(input register {len(self.input)} beats, FIFO {len(self.fifo)})"
+        )
+        if valid:
+            assert payload == self.output, f"cycle {cycle}: payload {payload}, the output register holds {self.output}"
+
+    def edge(self, transfer, presented):
+        """The rising edge that ends the cycle: transfer, register load, FIFO write."""
+        if transfer:
+            self.output = None
+        if self.fifo and self.output is None:
+            self.output = self.fifo.popleft()
+        self.fifo.extend(self.input)
+        self.input = list(presented)
+        self.fifo_most = max(self.fifo_most, len(self.fifo))
+        assert len(self.fifo) <= FIFO_MOST, f"bench: {len(self.fifo)} beats in the FIFO, more than the credits allow"
+
+
 def marker_payload(widths):
     beat = abort_marker()
     data = pack_signed(beat.data, widths.coef_w)
@@ -131,6 +177,11 @@ class OutBench:
         self.throttled = 0
         self.ready_policy = lambda bench: 1
         self.previous = None
+        # Optional checks: the cycle-by-cycle timing of the output register,
+        # and outputs unchanged when every input changes inside a cycle.
+        self.timing = None
+        self.check_no_input_path = False
+        self.pops = []
         widths = self.widths
         assert len(dut.lift_lo) == 3 * widths.coef_w
         assert len(dut.coef_data) == 3 * widths.coef_w
@@ -192,6 +243,12 @@ class OutBench:
             assert payload == self.previous[2], f"cycle {self.cycle}: payload changed without a transfer"
         self.credits += pop
         assert self.credits <= OUT_FIFO_DEPTH, "more credits returned than beats written"
+        if pop:
+            self.pops.append(self.cycle)
+        if self.timing is not None:
+            self.timing.check(self.cycle, valid, payload)
+        if self.check_no_input_path:
+            await self.toggle_inputs(valid, payload, (pop, tile_done, abort_done))
         ready = int(self.ready_policy(self))
         dut.coef_ready.value = ready
         transfer = bool(valid and ready)
@@ -205,11 +262,31 @@ class OutBench:
             self.received += 1
             self.transfer_cycles.append(self.cycle)
         self.previous = (valid, transfer, payload)
-        self.drive_producer()
+        presented = self.drive_producer()
+        if self.timing is not None:
+            self.timing.edge(transfer, presented)
+
+    async def toggle_inputs(self, valid, payload, pulses):
+        """Every input to random values inside the cycle: no output may follow
+        (no combinational path from an input port to an output port)."""
+        dut = self.dut
+        for name in IDLE_INPUTS:
+            handle = getattr(dut, name)
+            handle.value = self.rng.getrandbits(len(handle))
+        await Timer(1, unit="ps")
+        after = self.sample()
+        after_pulses = (int(dut.out_pop.value), int(dut.out_tile_done.value), int(dut.out_abort_done.value))
+        assert after == (valid, payload) and after_pulses == pulses, (
+            f"cycle {self.cycle}: outputs changed with the inputs inside the cycle: "
+            f"{(valid, payload, pulses)} -> {after + (after_pulses,)}"
+        )
 
     def drive_producer(self):
+        """Drive this cycle's engine output, if the credits cover it; return the
+        payloads it writes, lo before hi."""
         dut = self.dut
         output = None
+        presented = []
         if self.plan:
             if self.plan[0] is None:
                 self.plan.popleft()
@@ -227,7 +304,7 @@ class OutBench:
             dut.seq_beat_last.value = self.rng.randrange(2)
             dut.seq_mark.value = int(output is not None)
             if output is not None:
-                self.expected.append(marker_payload(self.widths))
+                presented.append(marker_payload(self.widths))
                 self.credits -= 1
                 self.written += 1
         else:
@@ -243,11 +320,11 @@ class OutBench:
             dut.seq_beat_lanes.value = output.lanes
             # The lo beat is written before the hi beat.
             if output.band_lo is not None:
-                self.expected.append(
+                presented.append(
                     self.payload(data_lo, output.lanes, output.level, output.band_lo, output.row, output.col, 0)
                 )
             if output.band_hi is not None:
-                self.expected.append(
+                presented.append(
                     self.payload(
                         data_hi, output.lanes, output.level, output.band_hi, output.row, output.col, output.last
                     )
@@ -256,6 +333,8 @@ class OutBench:
             self.written += output.beats
         dut.lift_lo.value = pack_signed(data_lo, coef_w)
         dut.lift_hi.value = pack_signed(data_hi, coef_w)
+        self.expected.extend(presented)
+        return presented
 
     async def drain(self, limit):
         """Step until every planned output was written and every beat left."""
@@ -469,6 +548,176 @@ async def out_column_pass_never_throttled(dut):
     assert bench.received == total
 
 
+# ---------------------------------------------------------------------------
+# The output register: latency, credits, no bubble, timing cycle by cycle
+# ---------------------------------------------------------------------------
+
+
+def single_beat_output(bench, band=BAND_HH):
+    """An engine output with the hi beat only: one beat, one credit."""
+    widths = bench.widths
+    rng = bench.rng
+    return EngineOutput(
+        rng.randint(1, widths.levels_max),
+        rng.randrange(1 << widths.pos_w),
+        rng.randrange(1 << widths.pos_w),
+        None,
+        band,
+        0,
+        rng.choice((LANES_ALL, LANES_GRAY)),
+    )
+
+
+@unit_test(max_cycles=20_000)
+async def out_port_latency(dut):
+    """A beat presented to the empty unit in cycle t is on the port in cycle
+    t + 3 (input register, FIFO, output register), the hi beat of a pair in
+    t + 4; out_pop and the done pulses follow each transfer by one cycle; a
+    marker takes the same path. With coef_ready low at its arrival the beat
+    waits on the port, valid, until ready rises. Every cycle against the
+    timing model."""
+    bench = OutBench(dut, random.Random(509))
+    bench.timing = PortTimingModel()
+    await bench.start()
+    rng = bench.rng
+    widths = bench.widths
+    state = {"low_until": 0}
+    bench.ready_policy = lambda bench: int(bench.cycle >= state["low_until"])
+    shapes = ["pair", "lo only", "hi only", "marker", "final pair", "final hi"]
+    for round_index in range(60):
+        shape = shapes[round_index % len(shapes)]
+        level = rng.randint(1, widths.levels_max)
+        row, col = rng.randrange(1 << widths.pos_w), rng.randrange(1 << widths.pos_w)
+        lanes = rng.choice((LANES_ALL, LANES_GRAY))
+        if shape == "marker":
+            output = EngineOutput(mark=True)
+        elif shape == "lo only":
+            output = EngineOutput(level, row, col, BAND_LL, None, 0, lanes)
+        elif shape in ("hi only", "final hi"):
+            output = EngineOutput(level, row, col, None, BAND_HH, int(shape == "final hi"), lanes)
+        else:
+            output = EngineOutput(level, row, col, BAND_HL, BAND_HH, int(shape == "final pair"), lanes)
+        stall = 0 if round_index < len(shapes) else rng.choice((0, 0, 1, 2, 5, 17))
+        bench.plan.append(output)
+        transfers_before = len(bench.transfer_cycles)
+        pops_before = len(bench.pops)
+        await bench.step()
+        presented = bench.cycle
+        assert not bench.plan, "bench: the output was not presented (credits)"
+        first = presented + PORT_LATENCY
+        state["low_until"] = first + stall
+        await bench.drain(limit=100)
+        transfers = bench.transfer_cycles[transfers_before:]
+        wanted = [first + stall + index for index in range(output.beats)]
+        assert transfers == wanted, (
+            f"{shape} presented in cycle {presented}, coef_ready high from cycle {first + stall}: "
+            f"transfers in cycles {transfers}, expected {wanted}"
+        )
+        pops = bench.pops[pops_before:]
+        assert pops == [cycle + 1 for cycle in transfers], f"{shape}: out_pop in cycles {pops}, transfers {transfers}"
+        for _ in range(rng.randint(0, 3)):
+            await bench.step()
+
+
+@unit_test(max_cycles=20_000)
+async def out_credit_pool(dut):
+    """coef_ready low: the producer writes exactly OUT_CREDITS beats with the
+    credits and the unit holds all of them (31 in the FIFO, one in the output
+    register, whose beat owns a credit too), with no credit back; a credit
+    returns only in the cycle after a transfer, so each single transfer lets
+    exactly one more beat in; then every beat leaves in order, one per clock."""
+    bench = OutBench(dut, random.Random(510))
+    bench.timing = PortTimingModel()
+    await bench.start()
+    state = {"high_at": set(), "released": False}
+    bench.ready_policy = lambda bench: int(state["released"] or bench.cycle in state["high_at"])
+    for _ in range(OUT_CREDITS + 40):
+        bench.plan.append(single_beat_output(bench))
+    for _ in range(200):
+        await bench.step()
+    assert bench.written == OUT_CREDITS and bench.credits == 0, (
+        f"{bench.written} beats written with coef_ready low, {bench.credits} credits left"
+    )
+    assert not bench.pops and bench.received == 0, "a credit came back without a transfer"
+    assert bench.timing.fifo_most == FIFO_MOST and bench.timing.output is not None
+    assert bench.previous[0] == 1, "coef_valid low with every credit held"
+    for single in range(1, 9):
+        state["high_at"].add(bench.cycle + 1)
+        for _ in range(12):
+            await bench.step()
+        assert bench.received == single and bench.written == OUT_CREDITS + single, (
+            f"after {single} single transfers: {bench.received} received, {bench.written} written "
+            f"(each transfer returns one credit)"
+        )
+        assert bench.credits == 0 and bench.previous[0] == 1
+    state["released"] = True
+    first_cycle = bench.cycle + 1
+    received_before = bench.received
+    await bench.drain(limit=500)
+    left = bench.transfer_cycles[received_before:]
+    assert left == list(range(first_cycle, first_cycle + len(left))), (
+        f"after the release the {len(left)} beats did not leave one per clock: {left[:8]} ..."
+    )
+
+
+@unit_test(max_cycles=50_000)
+async def out_no_bubble_after_stall(dut):
+    """Stalls of 1 to 40 cycles with beats queued and a producer writing
+    whenever the credits allow: coef_valid and the payload held through each
+    stall, and from the first cycle coef_ready is high again a beat transfers
+    in every cycle (the register refills in the cycle it is emptied). Every
+    cycle against the timing model."""
+    bench = OutBench(dut, random.Random(511))
+    bench.timing = PortTimingModel()
+    await bench.start()
+    rng = bench.rng
+    schedule = []
+    while len(schedule) < 6000:
+        schedule += [0] * rng.choice((1, 1, 2, 3, 5, 8, 13, 40)) + [1] * rng.choice((1, 1, 2, 3, 7, 20))
+    bench.ready_policy = lambda bench: schedule[bench.cycle] if bench.cycle < len(schedule) else 1
+    for _ in range(4):
+        plan_tile(bench, 32, 16, 2, rng.choice((LANES_ALL, LANES_GRAY)), "dense")
+    ready_cycles = []
+    while bench.plan:
+        await bench.step()
+        if bench.ready_policy(bench) and bench.transfer_cycles:
+            ready_cycles.append(bench.cycle)
+    last_planned = bench.cycle
+    await bench.drain(limit=20_000)
+    transferred = set(bench.transfer_cycles)
+    missed = [cycle for cycle in ready_cycles if cycle not in transferred and cycle < last_planned]
+    assert not missed, f"coef_ready high with beats queued and no transfer in cycles {missed[:10]}"
+    assert len(ready_cycles) > 1000, f"bench: only {len(ready_cycles)} ready cycles with beats queued"
+
+
+@unit_test(max_cycles=100_000)
+async def out_timing_random(dut):
+    """Random engine outputs (pairs, single beats, markers, bubbles) against a
+    random consumer: coef_valid and the payload of every cycle as the timing
+    model gives them, and no output that follows an input inside a cycle."""
+    bench = OutBench(dut, random.Random(512))
+    bench.timing = PortTimingModel()
+    bench.check_no_input_path = True
+    await bench.start()
+    rng = bench.rng
+    for duty in (1.0, 0.8, 0.5, 0.2, 0.95):
+        bench.ready_policy = lambda bench, duty=duty: bench.rng.random() < duty
+        for _ in range(300):
+            draw = rng.random()
+            if draw < 0.1:
+                bench.plan.append(EngineOutput(mark=True))
+            elif draw < 0.35:
+                bench.plan.append(single_beat_output(bench, rng.randrange(4)))
+            elif draw < 0.5:
+                bench.plan.append(None)
+            else:
+                output = single_beat_output(bench)
+                output.band_lo = rng.randrange(4)
+                output.last = int(rng.random() < 0.05)
+                bench.plan.append(output)
+        await bench.drain(limit=20_000)
+
+
 CASES = [
     "out_reset_idle",
     "out_order_and_masking",
@@ -478,6 +727,10 @@ CASES = [
     "out_long_backpressure",
     "out_sustained_rate",
     "out_column_pass_never_throttled",
+    "out_port_latency",
+    "out_credit_pool",
+    "out_no_bubble_after_stall",
+    "out_timing_random",
 ]
 check_unique_suffixes(CASES)
 SOURCES = rtl_sources("arbor_dwt/arbor_dwt_out.v", "common/chk/arbor_hs_chk.sv", "arbor_dwt/chk/arbor_dwt_out_chk.sv")

@@ -1,7 +1,8 @@
 """Unit tests of the register unit arbor_dwt_regs through an APB master:
 reset values, read/write with byte strobes, read-only and unmapped
 accesses, command pulses, PENDING, STICKY with write-one-to-clear, the
-interrupt, the counters and the read-only views of the active set and status.
+interrupt, the counters, VERSION and the read-only views of the active set
+and status.
 """
 
 import logging
@@ -26,9 +27,13 @@ from arbor_dwt.unit.bench import (
 # of every other testbench (byte offsets).
 ID, PARAM, CFG, SIZE, CMD, STATUS = 0x00, 0x04, 0x08, 0x0C, 0x10, 0x14
 ACT_CFG, ACT_SIZE, STICKY, IRQ_EN, TILE_CNT, ABORT_CNT = 0x18, 0x1C, 0x20, 0x24, 0x28, 0x2C
-MAPPED = [ID, PARAM, CFG, SIZE, CMD, STATUS, ACT_CFG, ACT_SIZE, STICKY, IRQ_EN, TILE_CNT, ABORT_CNT]
-READ_ONLY = [ID, PARAM, STATUS, ACT_CFG, ACT_SIZE, TILE_CNT, ABORT_CNT]
+VERSION = 0x30
+MAPPED = [ID, PARAM, CFG, SIZE, CMD, STATUS, ACT_CFG, ACT_SIZE, STICKY, IRQ_EN, TILE_CNT, ABORT_CNT, VERSION]
+READ_ONLY = [ID, PARAM, STATUS, ACT_CFG, ACT_SIZE, TILE_CNT, ABORT_CNT, VERSION]
 ID_VALUE = 0x41445754  # "ADWT"
+# Release 1.0: [15:8] MAJOR = 1, [7:0] MINOR = 0.
+VERSION_MAJOR, VERSION_MINOR = 1, 0
+VERSION_VALUE = VERSION_MAJOR << 8 | VERSION_MINOR
 # Implemented bits of the writable registers; the rest read as zero.
 CFG_BITS = 0x0000_0F0F  # [0] ENABLE [1] SIGNED [2] RCT [3] GRAY [11:8] LEVELS
 SIZE_BITS = 0xFFFF_FFFF  # [15:0] WIDTH [31:16] HEIGHT
@@ -265,7 +270,9 @@ async def regs_reset_values(dut):
         IRQ_EN: 0,
         TILE_CNT: 0,
         ABORT_CNT: 0,
+        VERSION: VERSION_VALUE,
     }
+    assert sorted(expected) == sorted(MAPPED)
     for address, value in expected.items():
         await bench.check_register(address, value)
     # Reading again in the reverse order gives the same values.
@@ -345,7 +352,7 @@ async def regs_unmapped_addresses(dut):
     assert before[STICKY] == TILE_DONE | ABORT_DONE | CFG_ERR | SHORT_ERR | LONG_ERR and irq_before == 1
     first = bench.cycle
     unmapped = [address for address in range(256) if address not in MAPPED]
-    assert len(unmapped) == 244
+    assert len(unmapped) == 256 - len(MAPPED) == 243
     for address in unmapped:
         value = await bench.read(address, error=True)
         assert value == 0, f"read of unmapped address 0x{address:02x} returned 0x{value:08x}, not zero"
@@ -777,6 +784,40 @@ async def regs_status_view(dut):
         await bench.check_register(STATUS, expected)
 
 
+@unit_test(max_cycles=20_000)
+async def regs_version(dut):
+    """VERSION reads 0x00000100 (MAJOR 1, MINOR 0) at any parameter set, with
+    no error; writes of any data and strobes complete without error and change
+    nothing; its value is a constant through counter, sticky, command and
+    status activity; the addresses next to it are unmapped."""
+    bench = await started_bench(dut, 313)
+    rng = bench.rng
+    value = await bench.read(VERSION)
+    assert value == VERSION_VALUE, f"VERSION reads 0x{value:08x}, expected 0x{VERSION_VALUE:08x} (release 1.0)"
+    assert (value >> 8 & 0xFF, value & 0xFF, value >> 16) == (VERSION_MAJOR, VERSION_MINOR, 0)
+    for data, strobe in ((0xFFFF_FFFF, 0xF), (0, 0xF), (0x0000_0201, 0b0011), (0xFFFF_FFFF, 0b0001), (0x1234_5678, 0)):
+        await bench.write(VERSION, data, strobe)
+        await bench.check_register(VERSION, VERSION_VALUE)
+    first = bench.cycle
+    for _ in range(20):
+        names = [name for name in EVENT_BITS if rng.random() < 0.5]
+        if names:
+            await bench.pulse(*names)
+        bench.set_levels(seq_busy=1, seq_phase=rng.choice((PHASE_ROW, PHASE_COL)), seq_level=rng.randint(1, 2))
+        await bench.write(CMD, rng.choice((UPDATE, ABORT, START)))
+        await bench.write(VERSION, rng.getrandbits(32), rng.randrange(16))
+        await bench.check_register(VERSION, VERSION_VALUE)
+    bench.set_levels(seq_busy=0, seq_phase=PHASE_IDLE, seq_level=0)
+    await bench.write(STICKY, STICKY_BITS)
+    await bench.check_register(VERSION, VERSION_VALUE)
+    assert bench.pulses_between("start", first, bench.cycle) == [], "START forwarded while seq_busy was high"
+    # The word after VERSION and the unaligned addresses inside it are unmapped.
+    for address in (VERSION + 1, VERSION + 2, VERSION + 3, VERSION + 4):
+        assert await bench.read(address, error=True) == 0
+        await bench.write(address, 0xFFFF_FFFF, error=True)
+    await bench.check_register(VERSION, VERSION_VALUE)
+
+
 CASES = [
     "regs_reset_values",
     "regs_rw_byte_strobes",
@@ -790,6 +831,7 @@ CASES = [
     "regs_counters",
     "regs_active_set_view",
     "regs_status_view",
+    "regs_version",
 ]
 check_unique_suffixes(CASES)
 SOURCES = rtl_sources("arbor_dwt/arbor_dwt_regs.v", "arbor_dwt/chk/arbor_dwt_apb_chk.sv")
