@@ -25,6 +25,8 @@ from arbor_dwt.tb.apb_regs import (
     REG_STATUS,
     REG_STICKY,
     REG_TILE_CNT,
+    REG_VERSION,
+    VERSION_VALUE,
     cfg_word,
     size_word,
 )
@@ -178,6 +180,7 @@ def reset_register_values(env):
         REG_IRQ_EN: 0,
         REG_TILE_CNT: 0,
         REG_ABORT_CNT: 0,
+        REG_VERSION: VERSION_VALUE,
     }
 
 

@@ -56,6 +56,10 @@ TEST_MODULES = {
         "test_reset_in_bound",
         "test_reset_in_drain",
     ],
+    # Run by test_soak.py, one run per seed.
+    "arbor_dwt.top.soak_tests": [
+        "test_soak",
+    ],
 }
 MODULE_OF = {testcase: module for module, testcases in TEST_MODULES.items() for testcase in testcases}
 
