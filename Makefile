@@ -5,7 +5,7 @@
 RTL_DIR := rtl
 # Blocks checked by lint, elab and test; each has rtl/<block>/<block>.f and
 # rtl/<block>/<block>_chk.f.
-BLOCKS := arbor_dwt
+BLOCKS := arbor_dwt arbor_idwt
 # Every block folder is on the include path (a block may instantiate another
 # block's unit, and with it that block's include file).
 INCLUDE_DIRS := $(addprefix $(RTL_DIR)/,$(BLOCKS))
@@ -15,8 +15,10 @@ checkers = $(call filelist,$(1),$(1)_chk.f)
 # Parameter sets checked by lint and elab, per block: the default and the
 # widest input.
 PARAMS_arbor_dwt := PIX_W=8 PIX_W=12
+PARAMS_arbor_idwt := PIX_W=8 PIX_W=12
 # Test-plan cover points, compiled into coverage builds and lint only.
 COVER_arbor_dwt := $(RTL_DIR)/arbor_dwt/chk/arbor_dwt_cover.sv
+COVER_arbor_idwt := $(RTL_DIR)/arbor_idwt/chk/arbor_idwt_cover.sv
 HDL = $(sort $(foreach block,$(BLOCKS),$(call design,$(block)) $(call checkers,$(block)) $(COVER_$(block))) \
   $(wildcard $(addsuffix /*.vh,$(INCLUDE_DIRS))))
 
@@ -79,7 +81,10 @@ elab-%:
 	done
 
 # Model checks, unit tests and top-level tests of every block; results in
-# $(BUILD)/test-results.xml.
+# $(BUILD)/test-results.xml. SOAK_SEEDS=N adds N seeds to arbor-dwt's
+# constrained-random soak (a release runs many; CI runs the named ones).
+SOAK_SEEDS ?= 0
+export ARBOR_SOAK_SEEDS := $(SOAK_SEEDS)
 test:
 	@mkdir -p $(BUILD)
 	$(PYTEST) -n $(JOBS) -q -rfEX tests --junitxml=$(BUILD)/test-results.xml

@@ -226,9 +226,11 @@ back as written (WIDTH and HEIGHT keep 16 bits, LEVELS 4 bits, so any
 written value can be rejected). ACT_SIZE reads ``1 << log2`` of the active
 sides. SIGNED selects signed output (no level shift) or unsigned output.
 
-STATUS: BUSY is 1 whenever PHASE is not IDLE. PENDING is 1 from an UPDATE
-until a boundary or START consumes it. LEVEL is the level of the pass in
-progress (ROW, COL, DRAIN), else 0. PHASE codes are the tile FSM states:
+STATUS: BUSY is 1 whenever PHASE is not IDLE, and also in the one cycle
+after a forwarded START, before the sequencer has left IDLE, so that a read
+issued right after the START write already sees BUSY. PENDING is 1 from an
+UPDATE until a boundary or START consumes it. LEVEL is the level of the pass
+in progress (ROW, COL, DRAIN), else 0. PHASE codes are the tile FSM states:
 
 ===== ======== ================================================
 code  phase    meaning
@@ -438,12 +440,14 @@ the cycle after that beat's accept edge. Dropped beats set no sticky bit and
 cause no second marker.
 
 ABORT during LOAD (``iseq_ld_abort``): with no beat of the tile accepted it
-is ignored. Otherwise the tile is dropped at the end of that cycle (a beat
-in s3 then counts neither as done nor as an error), ``ild_abort_taken``
-pulses in the next cycle, and the load discards through the tile's end as
-above. An abort arriving in the cycle of ``ild_done`` or ``ild_err``, or
-later, is ignored by the load (the sequencer handles it). Exactly one of
-``ild_done``, ``ild_err`` and ``ild_abort_taken`` ends each started tile.
+is ignored (a beat counts as accepted when its accept edge came before the
+cycle of iseq_ld_abort). Otherwise the tile is dropped at the end of that
+cycle (a beat in s3 then counts neither as done nor as an error),
+``ild_abort_taken`` pulses in the next cycle, and the load discards through
+the tile's end as above. An abort arriving in the cycle of ``ild_done`` or
+``ild_err``, or later, is ignored by the load (the sequencer handles it).
+Exactly one of ``ild_done``, ``ild_err`` and ``ild_abort_taken`` ends each
+started tile.
 
 Tile memory
 ===========
@@ -519,9 +523,11 @@ Ownership
 The load drives the bank ports during LOAD (and DISCARD, where it writes
 nothing), the sequencer during the passes. ``iseq_mem_own`` (a flop)
 selects, in the top-level mux; it changes only in cycles in which neither
-unit drives chip enable. Bank address, data, write enable and chip enable
-come from flops through that mux. Read data is used only in the cycle after
-a read.
+unit drives chip enable: in the first cycle with its new value no chip
+enable is high (the old owner's last access may be in the cycle before; the
+banks take it under the old select). Bank address, data, write enable and
+chip enable come from flops through that mux. Read data is used only in the
+cycle after a read.
 
 Occupancy bitmap
 ================
@@ -554,8 +560,9 @@ On a rising edge with rf_wen, the masked bits of word rf_waddr take
 rf_wdata; with rf_ren, rf_rdata shows word rf_raddr in the next cycle. A
 read and a write of the same word on one edge: the bits the mask keeps read
 their unchanged value, the masked bits read old or new (the behavioural
-model returns the old word); the load never relies on those bits. After a
-cycle without a read, rf_rdata is undefined.
+model returns the old word, the macro model X); the load never relies on
+those bits. After a cycle without a read, rf_rdata is undefined (the
+behavioural model holds it, the macro model reads X).
 
 Behavioural model by default. With ``ARBOR_ASAP7`` defined, ADDR_W = 6 and
 DATA_W = 64 map to ``fakeregfile_64x64``, and any other shape is a build
@@ -575,13 +582,16 @@ Use and clear
 The load reads row r in s1 and writes it in s4 (mask ``1 << c``, data all
 ones). The bitmap matters only during LOAD, so it is cleared while the
 passes run: on its tile's end event (``ild_done``, ``ild_err``,
-``ild_abort_taken``) the load writes zeros with a full mask to rows 0 ..
-H - 1 of that tile, one row per cycle, and holds ``ild_clr_busy`` high
-meanwhile. After reset it clears all MAX_TILE rows. The sequencer starts the
-next load only when ``ild_clr_busy`` is low. A completed tile's passes last
-at least 128 cycles (8 x 8 at one level) and H <= 64, so the clear never
-delays a tile after a completed one; after a discarded tile the wait is at
-most H cycles.
+``ild_abort_taken``) the load writes zeros with a full mask to rows 0 .. H-1
+of that tile, one row per cycle, and holds ``ild_clr_busy`` high meanwhile:
+the write of row 0 is on the port in the cycle of the end event,
+ild_clr_busy is high from that cycle through the cycle of the write of row
+H-1. After reset it clears all MAX_TILE rows; the write of row 0 is already
+on the port while reset is held, so ild_clr_busy falls MAX_TILE cycles after
+reset release. The sequencer starts the next load only when ``ild_clr_busy``
+is low. A completed tile's passes last at least 128 cycles (8 x 8 at one
+level) and H <= 64, so the clear never delays a tile after a completed one;
+after a discarded tile the wait is at most H cycles.
 
 Inverse transform
 =================
@@ -732,7 +742,11 @@ Context 0 returns pair q at ``2gN + 4q + 13`` and context 1 at
 and ``+ 8`` and wait in the write queue for their slots at ``2gN + 2N + 11``
 and ``+ 13``. The writes of consecutive column pairs follow each other in
 every write slot. The write queue (WQ_DEPTH = 4 row writes) holds at most
-three. The last write of the pass is at ``W_k H_k + 13``; the next pass's
+three, counting the row writes that join it in a cycle before the one that
+leaves it for the port in that cycle (at the tail pairs); from one cycle
+to the next it keeps at most two. In a read slot the port takes the
+queue's head, or with the queue empty the first new row write straight
+from the engines. The last write of the pass is at ``W_k H_k + 13``; the next pass's
 first read is at ``W_k H_k + 14``: a column pass spans W_k x H_k +
 COL_BARRIER cycles (COL_BARRIER = 14).
 
@@ -759,12 +773,14 @@ own pair and the tail), 2 otherwise; a marker reserves 1. A read or marker
 is issued only when the registered count covers its reservation (tests of
 the count's upper bits, no magnitude compare). The output unit returns one
 credit per pixel that leaves the FIFO (``iout_pop``). The count is updated
-by one adder. So credits + reserved pixels not yet in the FIFO + FIFO
-occupancy = OUT_FIFO_DEPTH at all times, the FIFO never overflows, the
-path from the banks to the FIFO has no enable, and pix_ready low for any
-time, whole rows included, stalls the reads and loses nothing. The
-round trip (read to credit return) is about 14 cycles, so a consumer
-taking one pixel per clock never throttles the pass.
+by one adder. ``iout_pop`` is a flop, high in the cycle after the pixel
+moved, so a credit is in flight for one cycle: credits + reserved pixels
+not yet in the FIFO + FIFO occupancy + ``iout_pop`` = OUT_FIFO_DEPTH at
+all times, the FIFO never overflows, the path from the banks to the FIFO
+has no enable, and pix_ready low for any time, whole rows included, stalls
+the reads and loses nothing. The round trip (read to credit return) is
+about 14 cycles, so a consumer taking one pixel per clock never throttles
+the pass.
 
 Lifting engine
 ==============
@@ -773,7 +789,9 @@ Lifting engine
 first-of-line and last-of-line flags, and returns result pairs (x[2q],
 x[2q+1]) with the same context. Per context it holds the latest even input
 L, the latest odd input H, the latest step-1 result x[2n], its sample parity
-and a first-pair flag; a first-of-line sample resets the context. Bubbles
+and a first-pair flag; a first-of-line sample resets the context, and any
+other sample of a context whose line is closed (after its last sample or
+reset) is ignored. Bubbles
 are allowed anywhere. Samples of one context may arrive on consecutive
 cycles (row pass).
 
@@ -829,6 +847,9 @@ R = Cr + G, B = Cb + G. The clamp is an all-zeros / all-ones test of the
 bits above the PIX_W range, not a compare. A clamped lane pulses
 ``iout_clip`` (CLIP). In GRAY, lanes 1 and 2 of pix_data are zero and are
 not clamped or counted for CLIP. The latency is the same in every mode.
+SIGNED, RCT and GRAY are taken from the descriptor in the cycle the pair
+is handed over and travel with it through s0 .. s3: the next tile's
+descriptor may be frozen while a tile's final pair is still in the unit.
 
 The FIFO holds OUT_FIFO_DEPTH = 32 entries of {pix_abort, pix_last, 3 x
 PIX_W}, takes up to two per clock and gives one. Its head moves into the
@@ -921,6 +942,12 @@ MARK             marker issued (credit available)      DISCARD if the load
 DISCARD          ild_discard_done                      BOUND
 ================ ===================================== =====================
 
+An ABORT in the cycle the final pair of ROW(1) is handed over still finds
+the tile in flight: the whole tile goes out, pix_last included, then its
+marker. ABORT in LOAD reaches the load one cycle later (``iseq_ld_abort``);
+when that cycle carries ``ild_done`` the sequencer drops the tile itself
+(LOAD to MARK, no DISCARD: the load has seen the end).
+
 A rejected START returns to IDLE. A START runs BOUND with validation
 whether or not PENDING is set. The descriptor is frozen in BOUND, in the
 cycle the load is started.
@@ -989,10 +1016,13 @@ arbor_idwt (top)
 Top-level ports as listed above. It instantiates ``arbor_idwt_regs``,
 ``arbor_dwt_cfg``, ``arbor_idwt_load``, ``arbor_idwt_seq``, three
 ``arbor_idwt_lift`` (``u_lift0`` .. ``u_lift2``, lane l gets slice l of
-``iseq_lift_data``), ``arbor_idwt_out``, six ``arbor_sram_sp`` (lane l,
-bank b; ADDR_W = BANK_ADDR_W, DATA_W = COEF_W) and one ``arbor_rf_1r1w``
-(ADDR_W = RF_ADDR_W, DATA_W = RF_DATA_W). Its only logic is the bank-port
-mux: for each bank b, ce, we, addr and the three lanes' wdata come from
+``iseq_lift_data``), ``arbor_idwt_out``, six ``arbor_sram_sp`` (lane l, bank
+b; ADDR_W = BANK_ADDR_W, DATA_W = COEF_W) and one ``arbor_rf_1r1w`` (ADDR_W
+= RF_ADDR_W, DATA_W = RF_DATA_W). Instance names: ``u_regs``, ``u_cfg``,
+``u_load``, ``u_bitmap`` (the register file), ``u_seq``, ``u_lift0`` ..
+``u_lift2``, ``u_out``, and bank b of lane l is
+``g_bank[b].g_lane[l].u_bank``. Its only logic is the bank-port mux: for
+each bank b, ce, we, addr and the three lanes' wdata come from
 ``iseq_mem_*`` when ``iseq_mem_own`` is 1, else from ``ild_mem_*``;
 ``mem_rdata`` (2 x COEF_BUS_W) collects the six macros' read data for the
 sequencer.
@@ -1109,10 +1139,10 @@ ild_clr_busy        out 1           bitmap clear in progress (high from
                                     reset release until the first clear ends)
 ild_mem_ce          out 2           per bank chip enable (writes only)
 ild_mem_we          out 2           per bank write enable
-ild_mem_addr        out 2 x         per bank word address
-                        BANK_ADDR_W
-ild_mem_wdata       out 2 x         bank b, lane l (zero lanes 1, 2 in GRAY)
-                        COEF_BUS_W
+ild_mem_addr        out 2 x         per bank word address (both slices carry
+                        BANK_ADDR_W     the write's word; ce selects the bank)
+ild_mem_wdata       out 2 x         bank b, lane l (zero lanes 1, 2 in GRAY;
+                        COEF_BUS_W      both banks' slices carry the data)
 ild_rf_ren          out 1           bitmap read enable
 ild_rf_raddr        out RF_ADDR_W   bitmap read row
 rf_rdata            in  RF_DATA_W   bitmap read data (unregistered)
@@ -1280,7 +1310,13 @@ arbor_idwt_mem_chk        one owner drives each bank port; ownership
                           valid, context and tail agree with the sequencer's
                           tags; credits conserved (credits, reserved pixels
                           not yet in the FIFO and FIFO occupancy add up to
-                          OUT_FIFO_DEPTH)
+                          OUT_FIFO_DEPTH). It reads, by hierarchical name,
+                          ``u_seq.iseq_otag_valid``, ``_ctx``, ``_tail``
+                          (the tag of this cycle's engine pair),
+                          ``u_seq.iseq_credit_q`` and
+                          ``u_seq.iseq_credit_take`` (pixels reserved this
+                          cycle), ``u_out.iout_first_wr``,
+                          ``u_out.iout_second_wr`` and ``u_out.iout_fill_q``
 ========================= ==================================================
 
 Each checker file in ``rtl/arbor_idwt/chk`` ends with the ``bind`` that

@@ -8,6 +8,7 @@ import hashlib
 import os
 import subprocess
 import xml.etree.ElementTree as ET
+import zlib
 from pathlib import Path
 
 import cocotb
@@ -20,7 +21,9 @@ RTL = Path(os.environ.get("ARBOR_RTL", REPO / "rtl"))
 BUILD = Path(os.environ.get("ARBOR_BUILD", REPO / "build")) / "sim"
 
 # Random initial state is compiled in everywhere; a run chooses it with
-# +verilator+rand+reset+2 and a seed (see run()).
+# RANDOM_INIT_PLUSARG and a seed (see run_random_init()).
+RANDOM_INIT_PLUSARG = "+verilator+rand+reset+2"
+SEED_PLUSARG = "+verilator+seed+"
 VERILATOR_ARGS = [
     "--assert",
     "--x-assign",
@@ -166,3 +169,19 @@ def run(build_dir, toplevel, test_module, testcase, seed=1, plusargs=(), extra_e
         raise AssertionError(f"{testcase}: no testcase ran (see {test_dir}/sim.log)")
     if COVERAGE and not coverage_data.exists():
         raise AssertionError(f"{testcase}: simulator wrote no coverage data (see {test_dir}/sim.log)")
+
+
+def run_random_init(build_dir, toplevel, test_module, testcase, plusargs=(), init_seed=None):
+    """One run from a random initial state: seeded by init_seed or, by
+    default, by the run's own seed. Runs of one testcase that differ in
+    plusargs get their own folder and a seed derived from those plusargs."""
+    plusargs = list(plusargs)
+    if init_seed is not None:
+        plusargs += [RANDOM_INIT_PLUSARG, f"{SEED_PLUSARG}{init_seed}"]
+    run_key = " ".join([testcase, *plusargs])
+    seed = zlib.crc32(run_key.encode()) & 0x7FFFFFFF
+    run_name = f"{testcase}.{seed:08x}"
+    if init_seed is None:
+        # Verilator draws a seed of its own when given zero.
+        plusargs += [RANDOM_INIT_PLUSARG, f"{SEED_PLUSARG}{seed or 1}"]
+    run(build_dir, toplevel, test_module, testcase, seed=seed, plusargs=plusargs, run_name=run_name)

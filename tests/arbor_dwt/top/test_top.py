@@ -4,7 +4,6 @@ Verilator build of its PIX_W, every run from a random initial state of the
 unreset flops and memories chosen by a seed of its own.
 """
 
-import zlib
 
 import pytest
 
@@ -123,26 +122,15 @@ RANDOM_INIT = [
 ]
 RANDOM_INIT_SEEDS = (1, 2)
 
-RANDOM_INIT_PLUSARG = "+verilator+rand+reset+2"
-SEED_PLUSARG = "+verilator+seed+"
+RANDOM_INIT_PLUSARG = sim.RANDOM_INIT_PLUSARG
+SEED_PLUSARG = sim.SEED_PLUSARG
 
 
 def run(testcase, pix_w, plusargs=(), init_seed=None):
     """One run; its initial state is random, from init_seed or, by default,
     from the run's own seed."""
     build_dir = sim.build("top", TOPLEVEL, sim.design_sources(), parameters={"PIX_W": pix_w})
-    plusargs = [f"+pix_w={pix_w}", *plusargs]
-    if init_seed is not None:
-        plusargs += [RANDOM_INIT_PLUSARG, f"{SEED_PLUSARG}{init_seed}"]
-    # Runs of one testcase differ by plusargs: each gets its own folder and a
-    # seed derived from them.
-    run_key = " ".join([testcase, *plusargs])
-    seed = zlib.crc32(run_key.encode()) & 0x7FFFFFFF
-    run_name = f"{testcase}.{seed:08x}"
-    if init_seed is None:
-        # Verilator draws a seed of its own when given zero.
-        plusargs += [RANDOM_INIT_PLUSARG, f"{SEED_PLUSARG}{seed or 1}"]
-    sim.run(build_dir, TOPLEVEL, MODULE_OF[testcase], testcase, seed=seed, plusargs=plusargs, run_name=run_name)
+    sim.run_random_init(build_dir, TOPLEVEL, MODULE_OF[testcase], testcase, [f"+pix_w={pix_w}", *plusargs], init_seed)
 
 
 @pytest.mark.parametrize("testcase", DIRECTED_8)

@@ -1,0 +1,1 @@
+"""Reference model of the arbor_idwt inverse 5/3 block, written from the specification."""

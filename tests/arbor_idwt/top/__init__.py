@@ -1,0 +1,1 @@
+"""Top-level cocotb tests of arbor_idwt and their pytest entry."""
