@@ -5,7 +5,7 @@
 RTL_DIR := rtl
 # Blocks checked by lint, elab and test; each has rtl/<block>/<block>.f and
 # rtl/<block>/<block>_chk.f.
-BLOCKS := arbor_dwt arbor_idwt
+BLOCKS := arbor_dwt arbor_idwt arbor_t1enc
 # Every block folder is on the include path (a block may instantiate another
 # block's unit, and with it that block's include file).
 INCLUDE_DIRS := $(addprefix $(RTL_DIR)/,$(BLOCKS))
@@ -13,12 +13,14 @@ filelist = $(addprefix $(RTL_DIR)/,$(shell grep -v '^\s*\#' $(RTL_DIR)/$(1)/$(2)
 design = $(call filelist,$(1),$(1).f)
 checkers = $(call filelist,$(1),$(1)_chk.f)
 # Parameter sets checked by lint and elab, per block: the default and the
-# widest input.
+# widest input (arbor_t1enc: the default and both ends of its magnitude range).
 PARAMS_arbor_dwt := PIX_W=8 PIX_W=12
 PARAMS_arbor_idwt := PIX_W=8 PIX_W=12
+PARAMS_arbor_t1enc := MAG_W=17 MAG_W=8 MAG_W=18
 # Test-plan cover points, compiled into coverage builds and lint only.
 COVER_arbor_dwt := $(RTL_DIR)/arbor_dwt/chk/arbor_dwt_cover.sv
 COVER_arbor_idwt := $(RTL_DIR)/arbor_idwt/chk/arbor_idwt_cover.sv
+COVER_arbor_t1enc := $(RTL_DIR)/arbor_t1enc/chk/arbor_t1enc_cover.sv
 HDL = $(sort $(foreach block,$(BLOCKS),$(call design,$(block)) $(call checkers,$(block)) $(COVER_$(block))) \
   $(wildcard $(addsuffix /*.vh,$(INCLUDE_DIRS))))
 

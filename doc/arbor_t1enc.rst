@@ -222,6 +222,9 @@ answered with PSLVERR and pushes nothing when:
   at the rising edge that ends the setup phase, counting a pop at that
   edge; the push happens at the edge that ends the access phase.
 
+An illegal descriptor sets DESC_ERR only, whether or not the queue is
+full. Both bits are set at the edge that ends the rejected access phase.
+
 STATUS: BUSY = QCOUNT > 0 or LOAD or CODE or the output unit holds any
 part of a block. LOAD = the load unit holds a block (from its descriptor
 pop to its block token being taken). CODE = the context modeller holds a
@@ -259,15 +262,23 @@ Block flow
    mq ──► out ──► codeword words, record
 
 - The load pops the queue head when the queue is not empty, a buffer is
-  free and its token register is empty; it assigns the block the next
-  sequence number (8 bits, counting every popped descriptor from 0 after
-  reset). ``cb_ready`` rises at most LD_GAP = 4 cycles after the previous
-  block's last sample if these hold, so consecutive blocks load at one
-  sample per clock with at most 4 idle cycles between them.
-- At the block's end the load waits until its writes have been performed
-  (at most LD_DRAIN = 4 cycles) and offers the block token: buffer,
+  free and no block is in its front (the previous block has moved to the
+  token register); it assigns the block the next sequence number (8 bits,
+  counting every popped descriptor from 0 after reset) and takes buffer 0
+  when both are free. ``ld_desc_pop`` and ``cb_ready`` rise one cycle
+  after the decision, so the first sample can be taken in the pop cycle.
+  ``cb_ready`` rises at most LD_GAP = 4 cycles after the previous block's
+  last sample if these hold (as built: one idle cycle), so consecutive
+  blocks load at one sample per clock with at most 4 idle cycles between
+  them.
+- At the block's end the block moves from the front to the single token
+  register. If that still holds the previous block's token, the block
+  waits in the front with ``cb_ready`` low until the token is taken. In
+  the token register it waits until its writes have been performed (at
+  most LD_DRAIN = 4 cycles after its last sample) and is offered: buffer,
   descriptor, sequence number, number of bit-planes, and for a discarded
-  block the discard flag and cause.
+  block the discard flag and cause (planes 0). The number of bit-planes is
+  registered from the OR while the writes drain.
 - The modeller takes the token when idle, codes the block from the
   buffer, and releases the buffer after its last read. A zero-plane block
   and a discarded block are never read: the load frees a discarded
@@ -296,6 +307,14 @@ is discarded (LONG) and the following samples are taken and dropped up
 to and including the next ``cb_last``. A RANGE error does not change the
 count rules; the causes found are reported together.
 
+Conversion, range check, sample count, the OR and the word pairing all
+act at the edge that takes the sample; the two's complement negation is
+that stage's one adder. ``ld_range_err`` pulses for every offending
+sample. A LONG block's marker token is issued at sample W x H; the
+samples dropped after it belong to no block (STATUS.LOAD is low while
+only dropping). Words of a discarded block already queued are still
+written into its buffer before its token is offered, which frees it.
+
 Code-block memory
 =================
 
@@ -323,7 +342,11 @@ only in write slots. Two entries suffice at one sample per clock: words of
 one bank complete at most one per two samples, except that for odd W a
 row's last word completes one sample after the word before it; the next
 three rows go to the other banks, so the second entry drains. Samples of rows beyond H or columns beyond W are
-never written, and the modeller masks them.
+never written, and the modeller masks them. A completed word enters its
+bank's queue, or goes straight to the bank's port flops when the queue is
+empty and the next cycle is a write slot; each queue entry carries its
+buffer bit, so a token waits only for its own buffer's words while the
+next block already writes the other buffer.
 
 Slots: the modeller owns a free-running toggle ``ctx_slot`` (a flop).
 In read slots (``ctx_slot`` = 0) the top connects the modeller's
@@ -647,39 +670,59 @@ with no bit is empty.
 Pipeline
 --------
 
-One item per clock at the input (``mq_ctx_ready`` is a flop):
+One item per clock at the input (``mq_ctx_ready`` is a flop, with one
+skid register behind it). s0 to s2 advance together, whenever the s3 skid
+register is empty:
 
 ====== ========================================================================
 stage  work
 ====== ========================================================================
 s0     item register (op, cx, bit, info); context-state read (19 x {I, MPS},
-       flops) for cx
-s1     Qe(I), Qe(NMPS(I)), Qe(NLPS(I)), NMPS(I), NLPS(I), SWITCH(I) looked up
-       from the ROM for the index read in s0, with 2 Qe of each for s2
-s2     the A loop: select the effective state (forwarding, below); A - qe and
-       A < 2 qe side by side (both operands from flops); MPS/LPS path,
-       conditional exchange; the shift count n = leading zeros of the new A
-       (1..15, or 0); A = A' << n; the new context state written to the
-       context table at the end of the cycle; C addend (qe or 0) and n
-       registered for s3
-s3     the C loop: C = (C + addend) << n with CT; at most one BYTEOUT per
-       clock; a decision whose renormalisation reaches CT = 0 twice or more
-       holds s3 one more clock per additional byte-out and drops
-       ``mq_ctx_ready``
-s4     byte register: the byte released by BYTEOUT (the previous B) goes to
-       out; B itself stays in s3 until the next byte-out or the flush
+       flops) for cx, with the state that s2 writes in the same cycle passed
+       through
+s1     the Qe rows {Qe, NMPS, NLPS, SWITCH} of the index read in s0, of its
+       NMPS and NLPS successors and of the context's initial state; the
+       decision in s2 selects one (forwarding, below) into the s2 registers
+s2     the A loop: A - qe and A < 2 qe side by side (both operands from
+       flops); MPS/LPS path, conditional exchange; the shift count n =
+       leading zeros of the new A (1..15, or 0), A - qe and qe shifted side
+       by side and selected; the new context state written to the context
+       table at the end of the cycle; C addend (qe or 0) and n registered
+       for s3; a termination takes A to s3 and reloads A = 0x8000
+s3     the C loop: C = (C + addend) << n with CT, at most one BYTEOUT per
+       clock; a decision whose renormalisation reaches CT = 0 again holds s3
+       one more clock per additional byte-out (its item register plus one
+       skid register, then the stages before stall and ``mq_ctx_ready``
+       drops); the flush takes two clocks (SETBITS, C << CT and the first
+       byte-out; the second byte-out and the last B); the raw packer
+s4     output queue of four entries and the output register: s3 pushes up to
+       two entries per clock (a completed raw byte after a held 0xFF, a
+       padded raw byte after one, the last flush byte after the second
+       byte-out) and only while two are free; the register takes the queue
+       head, or the first pushed entry when the queue is empty
 ====== ========================================================================
+
+From an item taken to its first byte offered to out: MQ_LAT = 4 cycles.
+Whether a decision stays in s3 for a further byte-out is decided from
+flops (n, CT, B), not from the carry of the cycle's add: a remaining shift
+of exactly 7 after a byte-out of B = 0xFE is taken as stuffed, which costs
+one clock without a byte when no carry comes (C, CT and the bytes follow
+annex C exactly; only that rare clock is beyond X in the cycle model).
+SETBITS needs no compare of C with C + A: ``C | 0xFFFF >= C + A`` holds
+exactly when ``C[15:0] + A`` does not carry out of 16 bits, so C becomes
+``{C[27:16], that carry, 0x7FFF}``.
 
 Forwarding for back-to-back decisions of one context: a decision in s1
 read the context table before the decision ahead of it (in s2) wrote it.
-When both have the same context, s2 uses for the later decision the
-state the earlier one produces: its index is one of I, NMPS(I), NLPS(I)
-of the earlier decision's input state and its MPS flips on an LPS with
-SWITCH, so s1 looks up all three Qe candidates and s2 selects among them
-with the earlier decision's registered outcome (keep, NMPS, NLPS). Two
-decisions further apart read the table after the write. Context resets
-(RESET, block start) take effect for the next item and clear the
-forwarding.
+When both have the same context, the later decision takes the state the
+earlier one produces: its index is one of I, NMPS(I), NLPS(I) of the
+earlier decision's input state and its MPS flips on an LPS with SWITCH,
+so s1 looks up all three rows and the earlier decision's outcome in s2
+(keep, NMPS, NLPS) selects among them as the s2 registers load. A decision
+two items behind reads the table in s0 in the cycle the write happens and
+takes the written state through. Context resets (RESET, block start) take
+effect for the next item: they select the initial-state row in s1 and
+the initial state in s0 in the same way.
 
 The MQ coder forwards OP_PASS_END items as KIND_PASS after every byte of
 the pass has been output, adding the truncation allowance EXTRA:
@@ -695,8 +738,10 @@ no segment open                          0
 ======================================== =====
 
 OP_BLOCK_START and OP_BLOCK_END are forwarded as KIND_BLOCK_START and
-KIND_BLOCK_END in order. OP_BLOCK_START resets all contexts to their
-initial states and closes any segment state.
+KIND_BLOCK_END in order, with their info unchanged. OP_BLOCK_START resets
+all contexts to their initial states and closes any segment state.
+``mq_out_info`` is zero on KIND_BYTE items and ``mq_out_byte`` is
+meaningful only on them.
 
 Truncation lengths
 ==================
@@ -810,7 +855,9 @@ Per-stripe-column pipeline
    stage  F    read slot: issue reads of pair (s, k): code-block banks, state
                word (s, k), state word (s+1, k)
           M    SRAM access
-          R    read data registered into a pair queue (two pairs deep)
+          R    read data registered; then bit p, sign, state and the
+               "below" row of both columns extracted into a pair queue of
+               four entries (entries 0 and 1 feed the window)
           W    window: columns c-1, c, c+1 of rows 4s-1 .. 4s+4 (SIG, SGN),
                column c's VIS, REF, bit p and sign; row 4s-1 from the line
                buffer, row 4s+4 from the "below" word
@@ -831,6 +878,35 @@ pass's tail items (segmentation symbols, the termination, OP_PASS_END)
 and refills F..W: at most PASS_OVH = 8 cycles per pass beyond the
 column and item clocks.
 
+Window and queue depths as built:
+
+- The window is the pair queue's entry 0 (the centre column, and the
+  right one for an even column), entry 1 (the right column of an odd
+  column), a register of column c-1 as decided (rows 4s-1 .. 4s+4), and
+  two registers of row 4s-1 for columns c and c+1, loaded from the line
+  buffer as the window moves (with a bypass when a stripe of width 1 or 2
+  reads the entry written in the same cycle). Nothing is read above
+  stripe 0 or right of column W-1.
+- Four queue entries keep one read in every read slot: a pair popped at
+  one edge frees the entry whose read arrives six cycles later, two pairs
+  on at one column per clock. Reads are issued against credits (free
+  entries not yet reserved).
+- Write-back goes through a two-word queue, drained one word per write
+  slot; the first read of a pass, and of a block, waits until it is
+  empty.
+- The serialiser holds one group of up to 11 slots: the run-length
+  decision, the two uniform decisions, then per row j the ZC or MR item
+  (slot 3 + 2j) and its sign (slot 4 + 2j). OP_BLOCK_START, each pass
+  tail (four segmentation symbols, the termination, OP_PASS_END) and
+  OP_BLOCK_END are groups of their own.
+
+Odd widths: the last pair of a stripe then holds one column, so the reads
+of a stripe need 2 ceil(W/2) = W + 1 clocks. A pass in which most columns
+have no item is read-bound and spends up to one clock per stripe more
+than its column visits: for odd W up to ceil(H/4) cycles per pass beyond
+the cycle model's bound (for example W = 1, H = 64: 16 per pass). Even
+widths are not affected.
+
 Item order
 ----------
 
@@ -850,10 +926,18 @@ KIND_BYTE bytes into words, counts the block's bytes (N), stores V_k =
 N + EXTRA and the pass flags for each KIND_PASS in the pass table
 (PASS_MAX entries of LEN_W + 4 bits, flops), and at KIND_BLOCK_END sends
 the partial last codeword word, R0, R1 and the pass words from the last
-pass down with the running minimum. It takes no item while it sends a
-record. ``cw_*`` come from an output register; a word moves to it in the
-cycle it empties or transfers, so ``cw_ready`` high gives one word per
-clock with no bubble after a stall.
+pass down with the running minimum. It takes items into its item
+register and one skid register, and processes none while it sends a
+record. The pass index k of a pass word is the position of its KIND_PASS
+item in the block (0 first). ``cw_*`` come from an output register; a
+word moves to it in the cycle it empties or transfers, so ``cw_ready``
+high gives one word per clock with no bubble after a stall; a byte that
+completes a word waits in the item register while the output register is
+full. ``out_active`` (a flop, one cycle behind) is high while a block is
+open (KIND_BLOCK_START taken, KIND_BLOCK_END not yet), a record is being
+sent, a word is in the output register or an item is in the item or skid
+register. A record for more than PASS_MAX passes keeps the first PASS_MAX
+entries (the checker flags it; the modeller never sends one).
 
 Errors
 ======
@@ -1107,11 +1191,14 @@ arbor_t1enc_ctx_chk   FSM in a legal state; pass order CUP, then SPP, MRP,
                       CUP; passes = 3 planes - 2; reads only in read slots,
                       state writes only in write slots; item count of a
                       column <= COL_ITEMS_MAX
-arbor_t1enc_mq_chk    0x8000 <= A <= 0xFFFF whenever a segment is open (A is
-                      renormalised within its own stage); CT in 1..12;
-                      context indices < 47; no byte lost (bytes released by
-                      byte-out = bytes taken by out + bytes in the s4 and
-                      skid registers)
+arbor_t1enc_mq_chk    0x8000 <= A <= 0xFFFF at all times (A is renormalised
+                      within its own stage and reloaded at reset, block start
+                      and termination); CT in 1..12; C within 28 bits; no
+                      carry into the dummy byte; context indices < 47; the
+                      state a decision codes with equals the in-order table
+                      (forwarding); no entry lost or reordered (entries
+                      pushed by s3 = entries taken by out + entries in the
+                      s4 queue and register, in order)
 arbor_t1enc_out_chk   bytes in = codeword bytes out per block; record length
                       2 + passes; cw_last only on a record word; pass table
                       never overrun
@@ -1121,7 +1208,7 @@ arbor_t1enc_mem_chk   only one side drives each bank per slot; the load never
 
 The MQ checker reads the coder's registers by these names inside
 ``arbor_t1enc_mq``: ``mq_a_q``, ``mq_c_q``, ``mq_ct_q``, ``mq_b_q`` and
-``mq_seg_open_q``. Each checker in ``rtl/arbor_t1enc/chk`` ends with its bind; the list is
+``mq_seg_open_q`` (an MQ segment is open in the C loop). Each checker in ``rtl/arbor_t1enc/chk`` ends with its bind; the list is
 ``rtl/arbor_t1enc/arbor_t1enc_chk.f``. Formal properties are immediate
 assertions or a clocked ``assert property`` of one expression.
 
