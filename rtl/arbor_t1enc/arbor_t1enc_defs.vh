@@ -308,7 +308,7 @@ function automatic [QE_IDX_W-1:0] mq_nmps;
   input [QE_IDX_W-1:0] idx;
   begin
     case (idx)
-      6'd5: mq_nmps = 6'd38;
+      6'd5:  mq_nmps = 6'd38;
       6'd13: mq_nmps = 6'd29;
       6'd45: mq_nmps = 6'd45;
       6'd46: mq_nmps = 6'd46;
@@ -325,16 +325,16 @@ function automatic [QE_IDX_W-1:0] mq_nlps;
   input [QE_IDX_W-1:0] idx;
   begin
     case (idx)
-      6'd0: mq_nlps = 6'd1;
-      6'd1: mq_nlps = 6'd6;
-      6'd2: mq_nlps = 6'd9;
-      6'd3: mq_nlps = 6'd12;
-      6'd4: mq_nlps = 6'd29;
-      6'd5: mq_nlps = 6'd33;
-      6'd6: mq_nlps = 6'd6;
-      6'd7: mq_nlps = 6'd14;
-      6'd8: mq_nlps = 6'd14;
-      6'd9: mq_nlps = 6'd14;
+      6'd0:  mq_nlps = 6'd1;
+      6'd1:  mq_nlps = 6'd6;
+      6'd2:  mq_nlps = 6'd9;
+      6'd3:  mq_nlps = 6'd12;
+      6'd4:  mq_nlps = 6'd29;
+      6'd5:  mq_nlps = 6'd33;
+      6'd6:  mq_nlps = 6'd6;
+      6'd7:  mq_nlps = 6'd14;
+      6'd8:  mq_nlps = 6'd14;
+      6'd9:  mq_nlps = 6'd14;
       6'd10: mq_nlps = 6'd17;
       6'd11: mq_nlps = 6'd18;
       6'd12: mq_nlps = 6'd20;
