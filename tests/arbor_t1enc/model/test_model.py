@@ -605,16 +605,6 @@ def _forward_2d_columns_first(lane, levels):
     return subbands
 
 
-def _inverse_2d_rows_first(subbands, levels):
-    """The standard's inverse (annex F: rows, then columns) of any subband set."""
-    current = subbands[(levels, dwt_model.BAND_LL)]
-    for level in range(levels, 0, -1):
-        top = dwt_model.lift53_inverse_1d(current, subbands[(level, dwt_model.BAND_HL)], axis=1)
-        bottom = dwt_model.lift53_inverse_1d(subbands[(level, dwt_model.BAND_LH)], subbands[(level, dwt_model.BAND_HH)], axis=1)
-        current = dwt_model.lift53_inverse_1d(top, bottom, axis=0)
-    return current
-
-
 def _want_pixels(case):
     pixels = cases.tile_pixels(case)
     return pixels[:, :, 0] if case.gray else pixels
@@ -635,24 +625,13 @@ def test_openjpeg_decodes_arbor_dwt_tile_to_input(case):
     assert bad == 0, f"{bad} of {want.size} samples differ from the input image"
 
 
-def _image_of_coefficients(case, subband_sets):
-    """What a decoder following the standard makes of any subband set: the inverse
-    transform (rows first), inverse RCT, DC level shift, clipped to the precision."""
-    lanes = [_inverse_2d_rows_first(subbands, cases.TILE_LEVELS) for subbands in subband_sets]
-    if case.rct:
-        lanes = list(dwt_model.rct_inverse(*lanes))
-    top = (1 << case.pix_w) - 1
-    want = np.stack([np.clip(lane + (1 << (case.pix_w - 1)), 0, top) for lane in lanes], axis=-1)
-    return want[:, :, 0] if case.gray else want
-
-
 @pytest.mark.parametrize("case", cases.TILE_CASES, ids=[c.name for c in cases.TILE_CASES])
 def test_openjpeg_decodes_arbor_dwt_coefficients(case):
     """The same streams against the standard's inverse of arbor-dwt's own coefficients:
     OpenJPEG recovers exactly the coefficients this model coded."""
     subband_sets = cases.tile_subbands(case)
     decoded = _openjpeg(_tile_stream(case, subband_sets), case.pix_w)
-    assert np.array_equal(decoded, _image_of_coefficients(case, subband_sets))
+    assert np.array_equal(decoded, tier2.standard_image(case, subband_sets, cases.TILE_LEVELS))
 
 
 @pytest.mark.parametrize("style", [tm.STYLE_BYPASS | tm.STYLE_TERMALL, tm.STYLE_BUILT], ids=["bypass+termall", "all"])
@@ -673,7 +652,7 @@ def test_openjpeg_sparse_subbands(style):
             array[:] = rng.integers(512, 1024, size=array.shape) * rng.choice([-1, 1], size=array.shape)
     stream = _tile_stream(case, [subbands], style)
     decoded = _openjpeg(stream, case.pix_w)
-    assert np.array_equal(decoded, _image_of_coefficients(case, [subbands]))
+    assert np.array_equal(decoded, tier2.standard_image(case, [subbands], cases.TILE_LEVELS))
     hh2 = tm.code_block(subbands[(2, dwt_model.BAND_HH)], dwt_model.BAND_HH, style)
     empty_raw = [p for p in hh2.passes if p["raw"] and not p["symbols"]]
     assert empty_raw and all(p["terminated"] for p in empty_raw)

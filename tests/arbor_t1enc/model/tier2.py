@@ -10,6 +10,9 @@ words), so the same writer serves both.
 
 from dataclasses import dataclass
 
+import numpy as np
+
+from arbor_dwt.model import dwt_model
 from arbor_t1enc.model import t1_decode as td
 from arbor_t1enc.model import t1_model as tm
 
@@ -249,3 +252,24 @@ def openjpeg_decode(stream, precision):
             raise AssertionError("I;16 samples are not left-aligned precision-bit values")
         return samples >> shift
     raise ValueError(f"Pillow mode {image.mode} is not handled")
+
+
+def standard_inverse_2d(subbands, levels):
+    """The standard's inverse (annex F: rows, then columns) of any subband set."""
+    current = subbands[(levels, dwt_model.BAND_LL)]
+    for level in range(levels, 0, -1):
+        top = dwt_model.lift53_inverse_1d(current, subbands[(level, dwt_model.BAND_HL)], axis=1)
+        bottom = dwt_model.lift53_inverse_1d(subbands[(level, dwt_model.BAND_LH)], subbands[(level, dwt_model.BAND_HH)], axis=1)
+        current = dwt_model.lift53_inverse_1d(top, bottom, axis=0)
+    return current
+
+
+def standard_image(case, subband_sets, levels):
+    """What a decoder following the standard makes of a tile case's subband sets at levels:
+    the inverse transform, inverse RCT, DC level shift, clipped to the precision."""
+    lanes = [standard_inverse_2d(subbands, levels) for subbands in subband_sets]
+    if case.rct:
+        lanes = list(dwt_model.rct_inverse(*lanes))
+    top = (1 << case.pix_w) - 1
+    want = np.stack([np.clip(lane + (1 << (case.pix_w - 1)), 0, top) for lane in lanes], axis=-1)
+    return want[:, :, 0] if case.gray else want

@@ -1,0 +1,1 @@
+"""arbor_t1enc testbench components: registers, sample source, word sink, monitors, scoreboard."""

@@ -1,0 +1,1 @@
+"""arbor_t1enc top-level tests."""
