@@ -392,6 +392,13 @@ The column pass on an even (low) column gives LL in row 2n and LH in row
 band of level k. Subbands follow JPEG 2000 naming: HL is horizontally high
 pass, vertically low pass.
 
+The order, rows before columns, is the one the requirements state. JPEG 2000
+Part 1, annex F, takes the columns of a level first and its decoders
+invert rows first; the integer lifting steps do not commute, so a standard
+decoder given this block's coefficients rebuilds a tile that differs from
+the input in a few samples per tile (the known-issues list). arbor_idwt
+inverts this block's order exactly.
+
 Coefficient width
 -----------------
 
