@@ -1,9 +1,7 @@
 """Seeds and knobs of the top-level constrained-random soak, as plain data.
-
-CASES are the named seeds continuous integration runs. With
-ARBOR_SOAK_SEEDS=N in the environment, cases() adds N release seeds, derived
-in a fixed way from their index, that cycle through the profiles of the named
-seeds at both input widths.
+CASES are the named seeds CI runs; ARBOR_SOAK_SEEDS=N adds N release seeds,
+derived from their index, that cycle through the named profiles at both
+input widths.
 """
 
 import os

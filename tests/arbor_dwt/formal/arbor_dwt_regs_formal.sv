@@ -1,9 +1,7 @@
-// Formal harness of the register file: PSLVERR exactly in the access phase of
-// an unmapped or unaligned address, read data only in a read's access phase
-// (constants for ID and VERSION, STICKY as of the setup phase), START
-// forwarded only when seq_busy was low at its access, and sticky bits that
-// change only by their event or by a write-one clear. The APB requester is
-// held to the APB4 protocol.
+// Formal harness of the register file, under an APB4 requester: PSLVERR
+// exactly for unmapped or unaligned accesses, read data only in a read's
+// access phase (ID and VERSION constant, STICKY as of setup), START only when
+// seq_busy was low, sticky bits changed only by their event or a W1C.
 
 module arbor_dwt_regs_formal (
     clk,

@@ -1,9 +1,7 @@
 """Constrained-random soak of the arbor-dwt top level at one named seed
-(+soak_case=<name>, see cases/soak_cases.py): a long run of tiles with random
-legal and illegal sets, UPDATE, START and ABORT placed on chosen cycles,
-short and long tiles, pixel gaps, backpressure and resets in operation. Every
-beat is checked against the model, and STICKY, TILE_CNT and ABORT_CNT against
-the bench's own count of what the specification makes of the events it drove.
+(+soak_case=<name>): random sets, commands on chosen cycles, bad tiles,
+gaps, backpressure and resets; every beat against the model, STICKY and the
+counters against what the specification makes of the events driven.
 """
 
 import random

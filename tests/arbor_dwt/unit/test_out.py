@@ -34,7 +34,6 @@ from arbor_dwt.unit.bench import (
     unit_widths,
 )
 
-OUT_FIFO_DEPTH = 32
 # The credit pool the FIFO and the output register share, and the most beats
 # the FIFO itself then holds (the specification, section Flow control and
 # credits).
@@ -168,7 +167,7 @@ class OutBench:
         self.rng = rng
         self.widths = unit_widths()
         self.cycle = 0
-        self.credits = OUT_FIFO_DEPTH
+        self.credits = OUT_CREDITS
         self.plan = deque()  # EngineOutput, or None for a planned bubble
         self.expected = deque()
         self.received = 0
@@ -242,7 +241,7 @@ class OutBench:
             assert valid == 1, f"cycle {self.cycle}: coef_valid dropped without a transfer"
             assert payload == self.previous[2], f"cycle {self.cycle}: payload changed without a transfer"
         self.credits += pop
-        assert self.credits <= OUT_FIFO_DEPTH, "more credits returned than beats written"
+        assert self.credits <= OUT_CREDITS, "more credits returned than beats written"
         if pop:
             self.pops.append(self.cycle)
         if self.timing is not None:
@@ -348,7 +347,7 @@ class OutBench:
         for _ in range(10):
             await self.step()
             assert self.previous[0] == 0, f"cycle {self.cycle}: coef_valid with nothing written"
-        assert self.credits == OUT_FIFO_DEPTH, f"{OUT_FIFO_DEPTH - self.credits} credits never returned"
+        assert self.credits == OUT_CREDITS, f"{OUT_CREDITS - self.credits} credits never returned"
 
 
 def plan_tile(bench, width, height, levels, lanes, pacing="column"):
@@ -483,7 +482,7 @@ async def out_random_backpressure(dut):
 @unit_test(max_cycles=100_000)
 async def out_long_backpressure(dut):
     """coef_ready low for long stretches, whole rows and more: the producer
-    writes until the OUT_FIFO_DEPTH credits are used up and stalls, and
+    writes until the OUT_CREDITS credits are used up and stalls, and
     everything leaves in order once ready returns."""
     bench = OutBench(dut, random.Random(506))
     await bench.start()
@@ -506,9 +505,9 @@ async def out_long_backpressure(dut):
         assert bench.received == received_before, "a beat transferred with coef_ready low"
         written = bench.written - written_before
         next_output = next(output for output in bench.plan if output is not None)
-        assert written == OUT_FIFO_DEPTH - bench.credits and bench.credits < next_output.beats, (
+        assert written == OUT_CREDITS - bench.credits and bench.credits < next_output.beats, (
             f"{written} beats written during a {stall}-cycle stall, {bench.credits} credits left: "
-            f"the credits must fill the {OUT_FIFO_DEPTH}-beat FIFO"
+            f"the credits must fill the {OUT_CREDITS} places of the FIFO and the output register"
         )
         assert bench.previous[0] == 1, "coef_valid low with a full FIFO"
         await bench.drain(limit=5_000)
