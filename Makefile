@@ -33,7 +33,7 @@ export ARBOR_BUILD := $(abspath $(BUILD))
 
 all: lint elab test
 
-lint: lint-verilator lint-slang lint-format
+lint: lint-verilator lint-slang lint-format lint-asap7
 
 # Verilator -Wall over each block's design with its bound checkers. Waivers
 # are inline, each with its reason beside it.
@@ -115,3 +115,86 @@ mutants:
 
 clean:
 	rm -rf $(BUILD)
+
+# ---------------------------------------------------------------------------
+# ASAP7 build and layout of arbor-dwt
+# ---------------------------------------------------------------------------
+
+# The project's simulation models of the ASAP7 macros, and the ASAP7
+# configuration of each block (ARBOR_ASAP7 maps the memory wrappers to the
+# macros): format, Verilator -Wall with the bound checkers and slang as
+# Verilog-2005, at each block's parameter sets.
+ASAP7_MODELS := $(sort $(wildcard $(RTL_DIR)/common/asap7/*.v))
+ASAP7_RAM := $(RTL_DIR)/common/asap7/fakeram7_2048x39.v
+ASAP7_RF := $(RTL_DIR)/common/asap7/fakeregfile_64x64.v
+ASAP7_MODELS_arbor_dwt := $(ASAP7_RAM)
+ASAP7_MODELS_arbor_idwt := $(ASAP7_RAM) $(ASAP7_RF)
+ASAP7_MODELS_arbor_t1enc := $(ASAP7_RAM)
+lint-asap7: $(addprefix lint-asap7-,$(BLOCKS))
+	@for file in $(ASAP7_MODELS); do \
+	  verible-verilog-format --verify $$file || { echo "format: $$file"; exit 1; }; \
+	done
+lint-asap7-%:
+	@for param in $(PARAMS_$*); do \
+	  echo "verilator -Wall $* ARBOR_ASAP7 $$param"; \
+	  verilator --lint-only -Wall --assert -DARBOR_ASAP7 $(addprefix -I,$(INCLUDE_DIRS)) --top-module $* \
+	    -G$$param $(call design,$*) $(ASAP7_MODELS_$*) $(call checkers,$*) $(COVER_$*) || exit 1; \
+	  echo "slang Verilog-2005 $* ARBOR_ASAP7 $$param"; \
+	  slang --std 1364-2005 -Werror -D ARBOR_ASAP7 $(addprefix -I ,$(INCLUDE_DIRS)) --top $* -G $$param \
+	    $(call design,$*) $(ASAP7_MODELS_$*) || exit 1; \
+	done
+
+# make pnr: the stock OpenROAD flow (FLOW_HOME, from the environment) on
+# ASAP7 in $(BUILD)/pnr at PIX_W (8 by default; PIX_W=12 for the widest
+# words), then the sign-off check of its reports and the two gate-level
+# checks of its netlist. Each of those also runs alone once the flow has
+# finished: pnr-check, gate-tile, gate-reset. Not part of CI.
+PIX_W ?= 8
+PNR_DIR := $(abspath $(BUILD))/pnr
+PNR_CONFIG := $(abspath flow/arbor_dwt/config.mk)
+PNR_RESULTS = $(PNR_DIR)/results/asap7/arbor_dwt/pix$(PIX_W)
+# The flow's make, with none of this make's flags or variables.
+PNR_MAKE = cd $(PNR_DIR) && env -u MAKEFLAGS -u MAKELEVEL -u MFLAGS make -f $(FLOW_HOME)/Makefile \
+  DESIGN_CONFIG=$(PNR_CONFIG) PIX_W=$(PIX_W)
+# The gate-level checks simulate the routed netlist, the one written to GDS
+# (synthesis plus the flow's buffering, resizing, clock tree and hold
+# repair); GATE_NETLIST=<file> runs them on another, such as 1_2_yosys.v.
+GATE_NETLIST ?= $(PNR_RESULTS)/6_final.v
+GATE_BUILD := $(abspath $(BUILD))/gate
+# Wall-clock limit of one gate-level tile (it takes minutes); a time-out fails.
+GATE_TIMEOUT ?= 7200
+
+.PHONY: lint-asap7 pnr pnr-flow pnr-check gate-tile gate-reset flow-home
+
+flow-home:
+	@test -n "$(FLOW_HOME)" -a -f "$(FLOW_HOME)/Makefile" || \
+	  { echo "pnr: FLOW_HOME must name the OpenROAD flow's folder"; exit 1; }
+
+# The flow's output goes to $(PNR_DIR)/flow_pix$(PIX_W).log.
+pnr-flow: flow-home
+	@mkdir -p $(PNR_DIR)
+	@echo "pnr: OpenROAD flow, PIX_W=$(PIX_W), log in $(PNR_DIR)/flow_pix$(PIX_W).log"
+	@start=$$(date +%s); \
+	( $(PNR_MAKE) ) > $(PNR_DIR)/flow_pix$(PIX_W).log 2>&1 || \
+	  { tail -40 $(PNR_DIR)/flow_pix$(PIX_W).log; echo "pnr: the flow failed (PIX_W=$(PIX_W))"; exit 1; }; \
+	echo "pnr: flow done in $$(( $$(date +%s) - start )) s"
+
+# Every check runs even when one before it fails; make pnr fails if any does.
+pnr: pnr-flow
+	$(MAKE) -k pnr-check gate-tile gate-reset PIX_W=$(PIX_W)
+
+# Sign-off: per-corner timing of the final database (setup at WC, hold at BC,
+# flow/signoff_sta.tcl), then flow/check_pnr.py on the reports and logs.
+pnr-check: flow-home
+	@( $(PNR_MAKE) run RUN_SCRIPT=$(abspath flow/signoff_sta.tcl) RUN_LOG_NAME_STEM=6_signoff ) \
+	  > $(PNR_DIR)/signoff_pix$(PIX_W).log 2>&1 || \
+	  { tail -20 $(PNR_DIR)/signoff_pix$(PIX_W).log; echo "pnr-check: sign-off timing did not run"; exit 1; }
+	python3 flow/check_pnr.py $(PNR_RESULTS)
+
+gate-tile: flow-home
+	timeout $(GATE_TIMEOUT) python3 tests/arbor_dwt/gate/run_gate.py tile --netlist $(GATE_NETLIST) \
+	  --pix-w $(PIX_W) --build-dir $(GATE_BUILD)
+
+gate-reset: flow-home
+	python3 tests/arbor_dwt/gate/run_gate.py reset --netlist $(GATE_NETLIST) \
+	  --pix-w $(PIX_W) --build-dir $(GATE_BUILD)

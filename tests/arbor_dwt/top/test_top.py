@@ -122,9 +122,6 @@ RANDOM_INIT = [
 ]
 RANDOM_INIT_SEEDS = (1, 2)
 
-RANDOM_INIT_PLUSARG = sim.RANDOM_INIT_PLUSARG
-SEED_PLUSARG = sim.SEED_PLUSARG
-
 
 def run(testcase, pix_w, plusargs=(), init_seed=None):
     """One run; its initial state is random, from init_seed or, by default,
