@@ -292,8 +292,11 @@ START
 UPDATE
   Sets PENDING. At the next tile boundary the shadow set is validated and
   applied, or rejected with CFG_ERR and the old set kept; PENDING is cleared
-  either way. An UPDATE in the cycle a boundary consumes PENDING leaves it
-  set for the next boundary. The shadow set is sampled at the boundary.
+  either way. An UPDATE whose access phase ends on the edge at which a
+  boundary consumes PENDING leaves it set for the next boundary (a set wins
+  over the clear, as for STICKY); one whose pulse falls in the cycle the
+  boundary consumes PENDING merges with that boundary. The shadow set is
+  sampled at the boundary.
 
 ABORT
   Drops the tile in flight and sends a pixel abort marker. A tile is in
