@@ -1165,7 +1165,7 @@ out_marker_done      out 1            pulse: a marker's final word
 arbor_t1enc (top)
 -----------------
 
-Instantiates the five units, four code-block banks ``u_cbm0..3``
+Instantiates the five units, four code-block banks ``g_cbm[0..3].u_cbm``
 (``arbor_sram_sp``, ADDR_W = 11, DATA_W = CBM_DATA_W) and two state banks
 ``u_stm0..1`` (ADDR_W = 11, DATA_W = 32). Bank j's inputs are the
 modeller's flops when ``ctx_slot`` = SLOT_READ (we = 0) and the load's

@@ -285,60 +285,24 @@ module arbor_t1enc (
 
   genvar bank;
   generate
-    for (bank = 0; bank < CBM_BANKS; bank = bank + 1) begin : g_cbm_slot
+    for (bank = 0; bank < CBM_BANKS; bank = bank + 1) begin : g_cbm
       assign cbm_ce[bank] = cbm_read_slot ? ctx_cbm_ce : ld_cbm_ce[bank];
       assign cbm_addr[bank*CBM_ADDR_W+:CBM_ADDR_W] =
           cbm_read_slot ? ctx_cbm_addr : ld_cbm_addr[bank*CBM_ADDR_W+:CBM_ADDR_W];
+
+      arbor_sram_sp #(
+          .ADDR_W(CBM_ADDR_W),
+          .DATA_W(CBM_DATA_W)
+      ) u_cbm (
+          .clk(clk),
+          .mem_ce(cbm_ce[bank]),
+          .mem_we(cbm_we),
+          .mem_addr(cbm_addr[bank*CBM_ADDR_W+:CBM_ADDR_W]),
+          .mem_wdata(ld_cbm_wdata[bank*CBM_DATA_W+:CBM_DATA_W]),
+          .mem_rdata(cbm_rdata[bank*CBM_DATA_W+:CBM_DATA_W])
+      );
     end
   endgenerate
-
-  arbor_sram_sp #(
-      .ADDR_W(CBM_ADDR_W),
-      .DATA_W(CBM_DATA_W)
-  ) u_cbm0 (
-      .clk(clk),
-      .mem_ce(cbm_ce[0]),
-      .mem_we(cbm_we),
-      .mem_addr(cbm_addr[0*CBM_ADDR_W+:CBM_ADDR_W]),
-      .mem_wdata(ld_cbm_wdata[0*CBM_DATA_W+:CBM_DATA_W]),
-      .mem_rdata(cbm_rdata[0*CBM_DATA_W+:CBM_DATA_W])
-  );
-
-  arbor_sram_sp #(
-      .ADDR_W(CBM_ADDR_W),
-      .DATA_W(CBM_DATA_W)
-  ) u_cbm1 (
-      .clk(clk),
-      .mem_ce(cbm_ce[1]),
-      .mem_we(cbm_we),
-      .mem_addr(cbm_addr[1*CBM_ADDR_W+:CBM_ADDR_W]),
-      .mem_wdata(ld_cbm_wdata[1*CBM_DATA_W+:CBM_DATA_W]),
-      .mem_rdata(cbm_rdata[1*CBM_DATA_W+:CBM_DATA_W])
-  );
-
-  arbor_sram_sp #(
-      .ADDR_W(CBM_ADDR_W),
-      .DATA_W(CBM_DATA_W)
-  ) u_cbm2 (
-      .clk(clk),
-      .mem_ce(cbm_ce[2]),
-      .mem_we(cbm_we),
-      .mem_addr(cbm_addr[2*CBM_ADDR_W+:CBM_ADDR_W]),
-      .mem_wdata(ld_cbm_wdata[2*CBM_DATA_W+:CBM_DATA_W]),
-      .mem_rdata(cbm_rdata[2*CBM_DATA_W+:CBM_DATA_W])
-  );
-
-  arbor_sram_sp #(
-      .ADDR_W(CBM_ADDR_W),
-      .DATA_W(CBM_DATA_W)
-  ) u_cbm3 (
-      .clk(clk),
-      .mem_ce(cbm_ce[3]),
-      .mem_we(cbm_we),
-      .mem_addr(cbm_addr[3*CBM_ADDR_W+:CBM_ADDR_W]),
-      .mem_wdata(ld_cbm_wdata[3*CBM_DATA_W+:CBM_DATA_W]),
-      .mem_rdata(cbm_rdata[3*CBM_DATA_W+:CBM_DATA_W])
-  );
 
   // ---------------------------------------------------------------------------
   // State memory: two banks split by stripe parity, the modeller's alone
