@@ -384,20 +384,26 @@ Worked example, N = 4, x = (10, 3, -4, 7):
    L[0] = 10 + floor((0 + 0 + 2) / 4)       = 10
    L[1] = -4 + floor((0 + 11 + 2) / 4)      = -1
 
-A 2-D level is a row pass (every row of the level array is a line) followed
-by a column pass (every column is a line). The row pass leaves L[n] in
-column 2n and H[n] in column 2n+1 of each row (interleaved, in place).
-The column pass on an even (low) column gives LL in row 2n and LH in row
-2n+1; on an odd (high) column it gives HL and HH. Level k+1 works on the LL
-band of level k. Subbands follow JPEG 2000 naming: HL is horizontally high
-pass, vertically low pass.
+A 2-D level is a column pass (every column of the level array is a line)
+followed by a row pass (every row is a line). The column pass leaves L[n]
+in row 2n and H[n] in row 2n+1 of each column (interleaved, in place). The
+row pass on an even (vertically low) row gives LL in column 2n and HL in
+column 2n+1; on an odd (vertically high) row it gives LH and HH. Level k+1
+works on the LL band of level k. Subbands follow JPEG 2000 naming: HL is
+horizontally high pass, vertically low pass.
 
-The order, rows before columns, is the one the requirements state. JPEG 2000
-Part 1, annex F, takes the columns of a level first and its decoders
-invert rows first; the integer lifting steps do not commute, so a standard
-decoder given this block's coefficients rebuilds a tile that differs from
-the input in a few samples per tile (the known-issues list). arbor_idwt
-inverts this block's order exactly.
+Columns first is the order of JPEG 2000 Part 1, annex F (the 2D_SD
+procedure: VER_SD, then HOR_SD), and the only forward order that its
+normative inverse (2D_SR: HOR_SR, then VER_SR, rows first) undoes exactly.
+The integer lifting steps do not commute, so the order is part of
+bit-exactness: a tile transformed rows first is rebuilt by a standard
+decoder with samples off. The requirements' "rows are processed first,
+then columns" is the order of that inverse; bit-exactness to Part 1, the
+first requirement, decides the forward order. Smallest example, an 8 x 8
+GRAY tile at one level with sample (0, 0) = 2 and every other sample 0:
+the column pass gives L = 2 in row 0 and H = -1 in row 1 of column 0; the
+row pass then gives LL(0,0) = 2, HL(0,0) = -1, LH(0,0) = 0, HH(0,0) = 1,
+and every other coefficient 0.
 
 Coefficient width
 -----------------
@@ -412,11 +418,11 @@ level with input bound M_k:
 ============ ======================== ========================
 value        bound                    note
 ============ ======================== ========================
-row L        1.5 M_k + 0.75
-row H        2 M_k                    intermediate, in memory
+column L     1.5 M_k + 0.75
+column H     2 M_k                    intermediate, in memory
 LL           2.25 M_k + 1.875         input of level k+1
-HL           3 M_k + 0.75
-LH           3 M_k + 1.5
+HL           3 M_k + 1.5              row H of a column-L row
+LH           3 M_k + 0.75             row L of a column-H row
 HH           4 M_k                    the largest
 ============ ======================== ========================
 
@@ -520,40 +526,68 @@ to the engines in cycle t+2 and the odd one in t+3. Each read word thus
 feeds two samples on consecutive cycles, and one read every second cycle
 keeps the engines at one sample per clock.
 
-Row pass, level k: rows i = 0 .. H_k-1 in order, words p = 0 .. W_k/2-1 of
-each row in order, one context. The engine returns (L[n], H[n]) when sample
-2n+2 (or, for the last pair, sample N-1) arrives; the pair is written to
-word (i, n), which the pass has already read. Per row: W_k/2 reads and W_k/2
-writes in W_k cycles, 100 % of the port.
+Column pass, level k (the first pass of a level): columns are taken four
+at a time, group g = 0 .. W_k/4-1 being level words 2g and 2g+1 (columns
+4g .. 4g+3), rows i = 0 .. H_k-1 top to bottom. Each row step reads word
+(i, 2g) then (i, 2g+1) in two read slots; the four samples go to contexts
+0, 1, 2, 3 (columns 4g, 4g+1, 4g+2, 4g+3). A column's pair (L[n], H[n])
+appears when its row 2n+2 (or its last row) arrives. The pairs of contexts
+2h and 2h+1 (h = 0, 1) make two words, both written back in place: the L
+word {L of 4g+2h+1, L of 4g+2h} to level word (2n, 2g+h) and the H word to
+(2n+1, 2g+h), which the pass has already read. Per two rows: four reads
+and four writes in eight cycles, 100 % of the port. The column pass makes
+no beat.
 
 ::
 
-   cycle    0   1   2   3   4   5   6   7   8   9  10  11
-   slot     R   W   R   W   R   W   R   W   R   W   R   W
-   access   r0  .   r1  .   r2  .   r3  .   r4  w0  r5  w1   (r_p: read word p,
-                                                              w_n: write pair n)
+   pair row 2n+2 of group g, its first word read in cycle t (a read slot):
+   t, t+2            reads of words (2n+2, 2g), (2n+2, 2g+1)
+   t+6, t+7          pairs of contexts 0 and 1 (the first is held)
+   t+8, t+9          pairs of contexts 2 and 3
+   t+9, t+11         writes of words (2n, 2g) and (2n+1, 2g)
+   t+13, t+15        writes of words (2n, 2g+1) and (2n+1, 2g+1)
 
-Word 1 read in cycle 2 feeds sample 2 in cycle 4; the engine returns pair 0
-in cycle 8 and the write takes the write slot of cycle 9. The last pair of
-a row is returned in a read slot and takes the next write slot, which the
-first word of the next row leaves free.
+The two words of a context pair are complete in a write-slot cycle, so both
+wait in the write queue (COL_WQ_DEPTH = 3 words); it holds at most three,
+and every write slot from t+9 carries a write while the group's rows go
+on. The next pair row's words follow from t+17.
 
-Column pass, level k: columns are taken four at a time, group g = 0 ..
-W_k/4-1 being level words 2g and 2g+1 (columns 4g .. 4g+3), rows i = 0 ..
-H_k-1 top to bottom. Each row step reads word (i, 2g) then (i, 2g+1) in two
-read slots; the four samples go to contexts 0, 1, 2, 3 (columns 4g, 4g+1,
-4g+2, 4g+3). A column's outputs (L[n], H[n]) appear when its row 2n+2 (or
-its last row) arrives. HL, LH and HH are final and go to the output. Below
-the last level, the LL samples of columns 4g and 4g+2 at output n form one
-word (column 4g in the low half) that is written in a write slot to level
-word (2n, 2g), which the pass has already read and which is exactly level
-k+1's word (n, g). Per two rows: four reads and one write in eight cycles.
-At the last level the LL samples go to the output too and nothing is
-written.
+Row pass, level k (the second pass): rows i = 0 .. H_k-1 in order, words
+p = 0 .. W_k/2-1 of each row in order, one context. The engine returns
+(L[n], H[n]) when sample 2n+2 (or, for the last pair, sample W_k-1)
+arrives. On an even row i = 2m the pair is (LL(m, n), HL(m, n)), on an odd
+row i = 2m+1 it is (LH(m, n), HH(m, n)). HL, LH and HH are final and go to
+the output. Below the last level, LL(m, n) of an even n is held, and with
+LL(m, n+1) forms one word (LL(m, n) in the low half) that is written in a
+write slot to level word (2m, n), which the pass has already read and
+which is exactly level k+1's word (m, n/2). At the last level the LL
+samples go to the output too and nothing is written. Per row: W_k/2 reads
+in W_k cycles, and on an even row below the last level W_k/4 writes.
+
+::
+
+   cycle    0   1   2   3   4   5   6   7   8   9  10  11  12  13  14  15
+   slot     R   W   R   W   R   W   R   W   R   W   R   W   R   W   R   W
+   access   r0  .   r1  .   r2  .   r3  .   r0' .   r1' w0  r2' .   r3' w1
+   pair     .   .   .   .   .   .   .   .   p0  .   p1  .   p2  p3  .   .
+
+(Row 2m below the last level, W_k = 8. r_p: read word p, r_p' of row
+2m+1; p_n: pair n at the engine outputs; w_0 = {LL(m,1), LL(m,0)} to word
+(2m, 0), w_1 = {LL(m,3), LL(m,2)} to word (2m, 2).) Word 1 read in cycle 2
+feeds sample 2 in cycle 4 and the engine returns pair 0 in cycle 8. A pair
+completed by an even sample is presented in a read-slot cycle and its
+write takes the next write slot; the last pair of a row, completed by the
+odd sample of the last word, is presented in a write-slot cycle and its
+write waits one cycle in a one-entry buffer. The next row is odd and
+writes nothing, so the buffer is free again in time.
 
 Barriers: a pass starts only after the last write of the previous pass has
 been performed, so no read sees a stale word. The smallest array is 4 x 4,
 so a column group always exists.
+
+The first pass after LOAD is COL(1), so the ingest's last write is
+performed before the sequencer's first read. Pass order over a tile:
+COL(1), ROW(1), COL(2), ROW(2), .., COL(L), ROW(L).
 
 Ownership: the ingest drives the memory port during LOAD, the sequencer
 during the passes; ``seq_mem_own`` (a flop) selects. A checker asserts
@@ -606,22 +640,22 @@ coef_abort   1 on an abort marker only
 Emission order
 --------------
 
-Beats leave in the order the column passes produce them: level 1 first,
-then level 2, and so on. Inside the column pass of level k (array W_k x
-H_k, L levels in the tile):
+Beats leave in the order the row passes produce them: level 1 first,
+then level 2, and so on. Inside the row pass of level k (array W_k x H_k,
+L levels in the tile):
 
 ::
 
-   for g in 0 .. W_k/4 - 1:                 column group
-     for n in 0 .. H_k/2 - 1:               output row inside the subbands
-       for c in 0 .. 3:                     context = column 4g + c
-         j = 2g + (c >> 1)                  subband column
-         if c is even:  [LL(n, j) if k == L],  LH(n, j)
-         if c is odd:   HL(n, j),              HH(n, j)
+   for i in 0 .. H_k - 1:                   level row
+     m = i >> 1                             subband row
+     for n in 0 .. W_k/2 - 1:               subband column
+       if i is even:  [LL(m, n) if k == L],  HL(m, n)
+       if i is odd:   LH(m, n),              HH(m, n)
 
-For example, a 16 x 16 tile at two levels starts with level 1: LH(0,0),
-HL(0,0), HH(0,0), LH(0,1), HL(0,1), HH(0,1), LH(1,0), ... and its level 2
-starts LL(0,0), LH(0,0), HL(0,0), HH(0,0), LL(0,1), LH(0,1), ...
+For example, a 16 x 16 tile at two levels starts with level 1: HL(0,0),
+HL(0,1), .., HL(0,7), LH(0,0), HH(0,0), LH(0,1), HH(0,1), .., HH(0,7),
+HL(1,0), ... and its level 2 starts LL(0,0), HL(0,0), LL(0,1), HL(0,1),
+LL(0,2), HL(0,2), LL(0,3), HL(0,3), LH(0,0), HH(0,0), ...
 The final beat of a tile is HH(H_L/2 - 1, W_L/2 - 1) of level L, with
 coef_last. A tile of W x H pixels sends exactly W x H beats.
 
@@ -678,9 +712,11 @@ every rising edge,
    C' = C + out_pop - take
 
    take = beats created by the read issued in this cycle:
-            0 in a row pass, and in a column pass for reads of rows other
-            than 2, 4, .., H_k-2 and H_k-1;
-            3 for those rows below the last level, 4 at the last level
+            0 in a column pass, and for word 0 of a row in a row pass;
+            in a row pass, for word p > 0: B for p < W_k/2 - 1 and 2B for
+            the last word (it completes two pairs), where B, the beats of
+            one pair, is 1 on an even row below the last level (HL; LL is
+            written back) and 2 otherwise; so 0, 1, 2 or 4
           1 for a marker, 0 in a cycle that issues neither
 
 A read that creates beats is issued only when the registered flag "C of
@@ -739,7 +775,7 @@ The sequencer's tile FSM, one state per STATUS.PHASE code:
 
 ::
 
-   IDLE ──START──► BOUND ──► LOAD ──► ROW(1) ─► DRAIN ─► COL(1) ─► DRAIN ─► ROW(2) ... COL(L) ─► DRAIN ─┐
+   IDLE ──START──► BOUND ──► LOAD ──► COL(1) ─► DRAIN ─► ROW(1) ─► DRAIN ─► COL(2) ... ROW(L) ─► DRAIN ─┐
     ▲                ▲  │      │                                                                    │
     └──── !ENABLE ───┘  │      └── error / ABORT ──► MARK ──► (DISCARD) ──► BOUND                   │
                      ▲  │                              ▲                                            │
@@ -752,21 +788,22 @@ state            leaves when                         to
 IDLE             START                               BOUND (validation)
 BOUND            set applied or rejected, or no      LOAD if the active
                  change pending                      ENABLE, else IDLE
-LOAD             ing_load_done                       ROW, level 1
+LOAD             ing_load_done                       COL, level 1
 LOAD             ing_short_err                       MARK
 LOAD             ing_long_err, ing_abort_taken       MARK, then DISCARD if
                                                      pixels remain
 DISCARD          ing_discard_done                    BOUND
 ROW(k), COL(k)   last read of the pass issued        DRAIN
-DRAIN            last write performed, pipeline      COL(k), ROW(k+1), or
-                 empty                               BOUND after COL(L)
+DRAIN            last write performed, pipeline      ROW(k) after COL(k),
+                 empty                               COL(k+1) after ROW(k),
+                                                     BOUND after ROW(L)
 ROW, COL, DRAIN  ABORT                               DRAIN (flush), then
                                                      MARK
 MARK             marker written (credit available)   DISCARD or BOUND
 ================ =================================== =======================
 
 A rejected START returns to IDLE. An ABORT in the cycle of ing_load_done
-drops the loaded tile: MARK instead of the first row pass. Only START
+drops the loaded tile: MARK instead of the first column pass. Only START
 leaves IDLE.
 
 Cycle budget
@@ -779,7 +816,7 @@ clock per lane in every pass:
 phase                           cycles        measured by
 =============================== ============= =============================
 load                            4,096         ``make test``, budget test
-level 1 rows + columns          4,096 + 4,096 (passes, not measured apart)
+level 1 columns + rows          4,096 + 4,096 (passes, not measured apart)
 level 2                         1,024 + 1,024
 level 3                         256 + 256
 barriers, pipeline fill, drain  under 250     design aim
@@ -1061,7 +1098,7 @@ arbor_dwt_ingest_chk pixel handshake; no write while idle; one end event
 arbor_dwt_seq_chk    FSM in a legal state; credits never above the credit
                      pool OUT_CREDITS; marker never with a beat; reads and
                      writes in their slots; no pass starts with a write
-                     pending
+                     pending; the write queue never overflows
 arbor_dwt_out_chk    FIFO never written when full nor read when empty;
                      coefficient handshake; beats leave in order with their
                      data (reference queue); output register: valid and

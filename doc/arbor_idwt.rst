@@ -637,12 +637,20 @@ In the engine, with the samples on cycles 0 .. 7 of one context: y[1]
 yields x[0]; y[3] yields pair (x[0], x[1]) = (10, 3) at cycle 7; y[5] pair
 (-4, 7) at 9; y[7] pair (0, 5) at 11 and the tail pair (12, -6) at 13.
 
-A 2-D inverse level k works on the level-k array in place: first the column
-pass (every column is a line: the even rows hold LL/HL, the odd rows LH/HH),
-which rebuilds the rows of the forward row pass, then the row pass (every
-row is a line), which rebuilds the level-k array, that is LL of level k-1
-(or the component samples at k = 1). Passes run COL(L), ROW(L), COL(L-1),
-..., COL(1), ROW(1).
+A 2-D inverse level k works on the level-k array: first the row pass
+(every row is a line: an even row holds LL, HL interleaved, an odd row LH,
+HH), which rebuilds the columns of the forward column pass, then the column
+pass (every column is a line), which rebuilds the level-k array, that is LL
+of level k-1 (or the component samples at k = 1). Passes run ROW(L),
+COL(L), ROW(L-1), ..., ROW(1), COL(1). This is the normative inverse of
+JPEG 2000 Part 1, annex F (the 2D_SR procedure: HOR_SR, then VER_SR), so
+the block rebuilds exactly the tiles of any encoder that follows the
+standard's forward order (2D_SD: columns, then rows), arbor-dwt's
+included. The integer lifting steps do not commute: the order is part of
+bit-exactness. Smallest example, an 8 x 8 GRAY tile at one level whose only
+non-zero coefficients are LL(0,0) = 2, HL(0,0) = -1, LH(0,0) = 0 and
+HH(0,0) = 1: the row pass rebuilds 2 at (0, 0) and -1 at (1, 0), the
+column pass then sample (0, 0) = 2 and every other sample 0.
 
 Widths and saturation
 ---------------------
