@@ -246,7 +246,8 @@ bit        set when
 TILE_DONE  the final beat of a tile (``coef_last``, no abort) transfers
 ABORT_DONE an abort marker transfers
 CFG_ERR    an illegal set is rejected at START or at a boundary
-START_ERR  START is written while BUSY
+START_ERR  START is written while BUSY; set at the edge that ends that
+           write's access phase, with BUSY as it stands in that cycle
 SHORT_ERR  pix_last arrives before pixel W x H
 LONG_ERR   pixel W x H arrives without pix_last
 ========== ==================================================================
@@ -268,15 +269,18 @@ START
   once; if ENABLE is set the block then begins to take tiles (BOUND, then
   LOAD). An illegal set is rejected: the active set stays, CFG_ERR is set,
   the block stays IDLE. START clears PENDING; an UPDATE written together
-  with START leaves it set, for the first boundary. START while BUSY is
+  with START leaves it set, for the tile boundary after the first tile
+  (START's own validation does not consume it). START while BUSY is
   ignored and sets START_ERR.
 
 UPDATE
   Sets PENDING. At the next tile boundary the shadow set is validated and
   applied, or rejected with CFG_ERR and the old set kept; PENDING is
-  cleared either way. An UPDATE on the cycle a boundary consumes PENDING
-  leaves PENDING set for the next boundary. The shadow set is sampled at
-  the boundary, not at the UPDATE.
+  cleared either way. An UPDATE whose access phase ends on the edge at
+  which a boundary consumes PENDING leaves it set for the next boundary;
+  one whose pulse falls in the cycle the boundary consumes PENDING merges
+  with that boundary. The shadow set is sampled at the boundary, not at
+  the UPDATE.
 
 ABORT
   Drops the tile in flight and sends an abort marker. A tile is in flight
@@ -764,6 +768,12 @@ coef_ready low               the block stalls, nothing lost
 reset at any time            idle with reset values on the next clock
                              after release
 ============================ ===============================================
+
+Pixels dropped in DISCARD set no sticky bit: a tile aborted in LOAD whose
+pixels then end early or run long sets neither SHORT_ERR nor LONG_ERR.
+A source that stops inside a tile holds the block in LOAD, or after a
+LONG error or an ABORT in DISCARD, until its pixels resume; ABORT and
+ENABLE 0 do not end that wait, only rst_n does.
 
 After a discard or abort the block passes through a boundary (a pending
 UPDATE applies there) and, if enabled, loads the next tile.

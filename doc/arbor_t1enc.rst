@@ -175,7 +175,8 @@ Register map
 APB4, 32-bit data, byte addresses, zero wait states. The address is
 decoded and registered in the setup phase. An address that is not
 listed, or not a multiple of 4, is unmapped: the access completes with
-``apb_pslverr`` high, read data zero and no side effect. Writes to
+``apb_pslverr`` high, read data zero and no side effect. Writes honour
+``apb_pstrb`` per byte (a DESC write needs all four). Writes to
 read-only registers are ignored without error. Reserved bits read as
 zero.
 
@@ -230,7 +231,9 @@ part of a block. LOAD = the load unit holds a block (from its descriptor
 pop to its block token being taken). CODE = the context modeller holds a
 block. QFULL = QCOUNT = QUEUE_DEPTH. QCOUNT = descriptors queued and not
 yet popped by the load. PLANE and PASS: bit-plane index and pass type
-(CUP 0, SPP 1, MRP 2) of the pass the modeller is in, 0 when not CODE.
+(CUP 0, SPP 1, MRP 2) of the pass the modeller was in one cycle earlier,
+0 in the cycle after one in which it is in no pass (not CODE, or between
+two passes, a gap that often lasts a single cycle).
 
 STICKY bits are set by events and cleared by writing 1; a set on the same
 cycle as a clear wins. An event pulse sets its bit at the rising edge
@@ -311,9 +314,10 @@ Conversion, range check, sample count, the OR and the word pairing all
 act at the edge that takes the sample; the two's complement negation is
 that stage's one adder. ``ld_range_err`` pulses for every offending
 sample. A LONG block's marker token is issued at sample W x H; the
-samples dropped after it belong to no block (STATUS.LOAD is low while
-only dropping). Words of a discarded block already queued are still
-written into its buffer before its token is offered, which frees it.
+samples dropped after it belong to no block and set no sticky bit,
+RANGE_ERR included (STATUS.LOAD is low while only dropping). Words of a
+discarded block already queued are still written into its buffer before
+its token is offered, which frees it.
 
 Code-block memory
 =================
@@ -963,6 +967,11 @@ cw_ready low                   the block stalls (out, then mq, ctx, load as
 reset at any time              queue empty, buffers free, all units idle,
                                registers at reset values after release
 ============================== ==============================================
+
+A source that stops inside a block holds the load in that block
+(STATUS.LOAD stays 1), or after a LONG error in its drop through
+``cb_last`` (STATUS.LOAD 0), until its samples resume; there is no ABORT,
+and no register write ends that wait, only rst_n does.
 
 Cycle model
 ===========
