@@ -13,10 +13,12 @@ arbor_idwt is the decode-side companion of arbor-dwt, an APB peripheral of
 its own. Software decodes tier-2 and tier-1 and dequantizes, then streams
 the coefficients of a tile in, in arbor-dwt's beat format and in any order.
 The block writes each beat straight to its place in tile memory, runs the
-inverse reversible 2-D 5/3 transform from level L down to 1 in place, and
-streams the pixels out in raster order through the inverse RCT (or bypass,
-or grayscale), the inverse DC level shift and a clamp to the PIX_W range.
-arbor-dwt's coefficient port connects straight to this block's input.
+inverse reversible 2-D 5/3 transform from level L down to 2 in place, runs
+level 1 line by line (the row pass over tile memory, the column pass fused
+behind it in the vertical unit), and streams the pixels out in raster order
+through the inverse RCT (or bypass, or grayscale), the inverse DC level
+shift and a clamp to the PIX_W range. arbor-dwt's coefficient port connects
+straight to this block's input.
 
 ::
 
@@ -24,16 +26,22 @@ arbor-dwt's coefficient port connects straight to this block's input.
             ▲ status, sticky, irq, counters                    │   descriptor, passes,
             │                                                  │   addresses, port
    coef ──► ild ── beat writes ─────┐   bitmap (1R1W RF)       │   schedule, write
-   (3 x COEF_W, lanes,              │    ▲ occupancy           │   queue, credits)
-    level, band, row, col,          ▼    │ check/set           │
+   (3 x COEF_W, lanes,              │    ▲ occupancy           │   queue, credits,
+    level, band, row, col,          ▼    │ check/set           │   flush tokens)
     last, abort)      bank[lane][0..1] (six 1-port SRAMs,      │
                        │  ▲  one coefficient per word)         │
-               read    ▼  │ write-back (col pass, row pass     │
+               read    ▼  │ write-back (ROW(k), COL(k), k >= 2)│
                pairs  ilift[0..2] (inverse 5/3, 2 contexts)    │
-                       │ (x[2n], x[2n+1]) pairs                │
-                       ▼   level-1 row pass only               │
-                     iout ◄────────── pixel tags, marker ──────┘
-                       │ inverse RCT, level shift, clamp, FIFO, credits back to iseq
+                       │ ROW(1) row pairs (x[2q], x[2q+1])     │
+                       ▼                                       │
+                     ivl (vertical inverse ◄── pair tags, ─────┤
+                       │  of level 1,          flush tokens,   │
+                       │  raster order)        marker          │
+                       │  ▲ per-column state: vstate[0..2]     │
+                       │  │ (one 1R1W RF per lane)             │
+                       ▼  raster pixel pairs, marker           │
+                     iout ─────────── credits back ───────────►┘
+                       │ inverse RCT, level shift, clamp, FIFO
                        ▼
                  pix stream (3 x PIX_W, pix_last, pix_abort)
 
@@ -82,6 +90,9 @@ BANK_ADDR_W  ROW_W + COL_W - 1                      11      11
 BANK_DEPTH   MAX_TILE^2 / 2                         2048    2048
 RF_ADDR_W    ROW_W                                  6       6
 RF_DATA_W    MAX_TILE                               64      64
+VL_RF_ADDR_W COL_W (one word per tile column)       6       6
+VL_RF_DATA_W 64 (at least 3 x COEF_W for every      64      64
+             legal parameter set)
 BEAT_CNT_W   2 log2(MAX_TILE) + 1                   13      13
 CTX_W        1 (two line contexts)                  1       1
 ============ ====================================== ======= ========
@@ -119,19 +130,28 @@ sequencer      arbor_idwt_seq        tile FSM, descriptor, passes, addresses,
                                      credits, pixel tags
 lifting engine arbor_idwt_lift (x3)  streaming inverse 1-D 5/3, two line
                                      contexts, one sample per clock
+vertical unit  arbor_idwt_vlift      level-1 column pass (VER_SR) line by
+                                     line behind ROW(1), one unit for the
+                                     three lanes: per-column state, raster
+                                     pixel pairs, flush rows, marker and
+                                     mode delay
 output         arbor_idwt_out        inverse RCT, level shift, clamp, CLIP,
                                      pixel FIFO, marker, credits
 tile memory    arbor_sram_sp (x6)    common single-port RAM wrapper, two
                                      banks per component
 bitmap         arbor_rf_1r1w (x1)    common 1R1W register-file wrapper
+vertical state arbor_rf_1r1w (x3)    the same wrapper, one per lane: the
+                                     vertical unit's per-column state
 checkers       rtl/arbor_idwt/chk/   bound SVA: handshakes, port ownership,
-                                     FSM legality, credits, no truncation
+                                     FSM legality, credits, no truncation,
+                                     state-file hazards
 ============== ===================== ========================================
 
 Signals carry the prefix of the unit that drives them: ``ireg_``, ``cfg_``
 (the reused configuration unit keeps its own port names), ``ild_``,
-``iseq_``, ``ilift_``, ``iout_``. Pipeline registers carry a stage suffix
-(``_s0``, ``_s1``, ...); plain state registers may use ``_q``.
+``iseq_``, ``ilift_``, ``ivl_`` (the vertical unit), ``iout_``. Pipeline
+registers carry a stage suffix (``_s0``, ``_s1``, ...); plain state
+registers may use ``_q``.
 
 The configuration function is arbor-dwt's exactly: the same shadow set,
 the same validation rules, the same latency and the same active-set
@@ -258,7 +278,8 @@ bit name       set when
 0   TILE_DONE  the final pixel of a tile (``pix_last``, no abort) transfers
 1   ABORT_DONE a pixel abort marker transfers
 2   CFG_ERR    an illegal set is rejected at START or at a boundary
-3   START_ERR  START is written while BUSY
+3   START_ERR  START is written while BUSY; set at the edge that ends that
+               write's access phase, with BUSY as it stands in that cycle
 4   DUP_ERR    a position is written twice in one tile
 5   TAG_ERR    a tag outside the active set (level, band, row, col)
 6   LANE_ERR   a lane mask that does not match the mode
@@ -286,7 +307,8 @@ START
   once; if ENABLE is set the block then takes tiles (BOUND, then LOAD). An
   illegal set is rejected: the active set stays, CFG_ERR is set, the block
   returns to IDLE. START clears PENDING; an UPDATE written with START leaves
-  it set, for the first boundary. START while BUSY is ignored and sets
+  it set, for the tile boundary after the first tile (START's own
+  validation does not consume it). START while BUSY is ignored and sets
   START_ERR.
 
 UPDATE
@@ -300,12 +322,11 @@ UPDATE
 
 ABORT
   Drops the tile in flight and sends a pixel abort marker. A tile is in
-  flight from its first accepted beat until the sequencer hands its final
-  pixel pair to the output unit. ABORT with no tile in flight (IDLE, BOUND,
-  LOAD before the first beat, DISCARD, MARK) has no effect. An ABORT after
-  the last read of the level-1 row pass but before the final pair is handed
-  over lets the whole tile out, pix_last included, and still sends a
-  marker.
+  flight from its first accepted beat until the sequencer hands the final
+  flush token of COL(1) to the vertical unit. ABORT with no tile in flight
+  (IDLE, BOUND, LOAD before the first beat, DISCARD, MARK) has no effect. An
+  ABORT after the last flush token is issued but before it is handed over
+  lets the whole tile out, pix_last included, and still sends a marker.
 
 ENABLE cleared by an UPDATE stops the block after the current tile: the
 boundary applies the set and the block goes IDLE until START.
@@ -333,13 +354,13 @@ A set with ENABLE = 0 is validated the same way.
 Boundary timing
 ---------------
 
-A tile boundary starts when the level-1 row pass has handed its final pixel
-pair to the output unit, or when a discarded or aborted tile has written its
-marker and the load has seen the tile's end. If PENDING is set the boundary
-asks cfg to validate the shadow set (CFG_LAT = 2 cycles), then freezes the
-active set into the tile descriptor (log2 width, log2 height, levels,
-signed, RCT, grayscale) and starts the load. Nothing is read from the
-registers after LOAD begins.
+A tile boundary starts when the sequencer has handed the final flush token
+of COL(1) to the vertical unit, or when a discarded or aborted tile has
+written its marker and the load has seen the tile's end. If PENDING is set
+the boundary asks cfg to validate the shadow set (CFG_LAT = 2 cycles), then
+freezes the active set into the tile descriptor (log2 width, log2 height,
+levels, signed, RCT, grayscale) and starts the load. Nothing is read from
+the registers after LOAD begins.
 
 With pix_ready high, the cycles from the transfer of a tile's final pixel
 to the next cycle with ``coef_ready`` high are at most 16 whether or not a
@@ -564,8 +585,17 @@ rf_wdata; with rf_ren, rf_rdata shows word rf_raddr in the next cycle. A
 read and a write of the same word on one edge: the bits the mask keeps read
 their unchanged value, the masked bits read old or new (the behavioural
 model returns the old word, the macro model X); the load never relies on
-those bits. After a cycle without a read, rf_rdata is undefined (the
+those bits, and the vertical unit never reads a word on the edge that
+writes it. After a cycle without a read, rf_rdata is undefined (the
 behavioural model holds it, the macro model reads X).
+
+The wrapper has four instances in the block: the bitmap (ADDR_W =
+RF_ADDR_W, DATA_W = RF_DATA_W, this section) and the vertical unit's three
+state files, one per lane (ADDR_W = VL_RF_ADDR_W, DATA_W = VL_RF_DATA_W;
+word c holds the state of tile column c, see `Level 1: row pass and
+vertical unit`_). At the defaults all four are ``fakeregfile_64x64``
+macros. The three state files share read enable, read address, write
+enable, write address and write mask; only the data differ.
 
 Behavioural model by default. With ``ARBOR_ASAP7`` defined, ADDR_W = 6 and
 DATA_W = 64 map to ``fakeregfile_64x64``, and any other shape is a build
@@ -592,9 +622,9 @@ ild_clr_busy is high from that cycle through the cycle of the write of row
 H-1. After reset it clears all MAX_TILE rows; the write of row 0 is already
 on the port while reset is held, so ild_clr_busy falls MAX_TILE cycles after
 reset release. The sequencer starts the next load only when ``ild_clr_busy``
-is low. A completed tile's passes last at least 128 cycles (8 x 8 at one
-level) and H <= 64, so the clear never delays a tile after a completed one;
-after a discarded tile the wait is at most H cycles.
+is low. A completed tile's passes last at least 80 cycles (8 x 8 at one
+level: ROW(1) and its flush) and H <= 64, so the clear never delays a tile
+after a completed one; after a discarded tile the wait is at most H cycles.
 
 Inverse transform
 =================
@@ -676,15 +706,23 @@ model applies sat at the same two points.
 Pass schedule
 =============
 
+A tile runs ROW(L), COL(L), ROW(L-1), COL(L-1), ..., ROW(2), COL(2) as
+passes over tile memory, each read and written back in place, with a
+barrier after each; then ROW(1), whose result rows go to the vertical unit
+instead of back to memory, and COL(1), which is not a memory pass: the
+vertical unit does the level-1 column lifting on ROW(1)'s rows as they come,
+and the sequencer ends it with two flush rows of tokens (`Level 1: row pass
+and vertical unit`_).
+
 Slots and latencies
 -------------------
 
 A free-running toggle in the sequencer splits the cycles into read slots
 (SLOT_READ) and write slots, alternating. In a read slot the sequencer may
-read both banks (one level-array pair: two samples of each component); in a
-write slot it may write both banks (one result pair). Over two cycles that
-is two reads and two writes per component: 100 % of both ports at one
-sample per clock per component.
+read both banks (one level-array pair: two samples of each component) or
+issue a flush token; in a write slot it may write both banks (one result
+pair). Over two cycles that is two reads and two writes per component:
+100 % of both ports at one sample per clock per component.
 
 Cycle numbers below count from a pass's first read, which is a read slot;
 "read at t" means the bank port flops hold the read in cycle t.
@@ -710,12 +748,14 @@ Row pass, level k
 Rows i = 0 .. H_k - 1 in order, pairs p = 0 .. N/2 - 1 of each row in
 order (N = W_k), one context (0). Pair p of row i is read at
 ``i N + 2p`` (both banks, addresses as in `Layout`_). The samples are
-L[p] then H[p]. Pair q of the result row (x[2q], x[2q+1]) leaves the
-engine at ``i N + 2q + 10`` (the tail, q = N/2 - 1, as well) and is written
-back to the same two words at ``i N + 2q + 11``, a write slot. Each pass
-cycle carries at most one read or one write per bank; the write queue is not
-needed in the row pass. At k = 1 the pairs are not written back: they go to
-the output unit (`Output path`_), in raster order.
+L[p] then H[p] (an even row of the level-k array holds LL and HL
+interleaved, an odd row LH and HH). Pair q of the result row (x[2q],
+x[2q+1]) leaves the engine at ``i N + 2q + 10`` (the tail, q = N/2 - 1, as
+well) and is written back to the same two words at ``i N + 2q + 11``, a
+write slot. Each pass cycle carries at most one read or one write per bank;
+the write queue is not needed in the row pass. At k = 1 the pairs are not
+written back: they go to the vertical unit in the cycle the engines present
+them (`Level 1: row pass and vertical unit`_).
 
 ::
 
@@ -728,13 +768,14 @@ the output unit (`Output path`_), in raster order.
 (r_p: read pair p of row 0, r_p' of row 1; p_q: engine pair q of row 0,
 written as w_q one cycle later; the tail p3 leaves at 16, w3 at 17.)
 
-The last write of the pass is at ``H_k N + 9``; the next pass's first read
-is at ``H_k N + 10``: a row pass spans W_k x H_k + ROW_BARRIER cycles
-(ROW_BARRIER = 10) from its first read to the next pass's first read. At
-k = 1 the final pair is handed to the output unit at ``H N + 8``.
+At k >= 2 the last write of the pass is at ``H_k N + 9``; the next pass's
+first read is at ``H_k N + 10``: a row pass spans W_k x H_k + ROW_BARRIER
+cycles (ROW_BARRIER = 10) from its first read to the next pass's first
+read. The row pass rebuilds the columns of the forward column pass, so the
+column pass of the same level follows it.
 
-Column pass, level k
---------------------
+Column pass, level k (k >= 2)
+-----------------------------
 
 Column pairs g = 0 .. W_k/2 - 1 (level columns 2g and 2g+1, physical
 ``ce = g << k`` and ``co``), rows i = 0 .. N - 1 top to bottom
@@ -757,9 +798,130 @@ three, counting the row writes that join it in a cycle before the one that
 leaves it for the port in that cycle (at the tail pairs); from one cycle
 to the next it keeps at most two. In a read slot the port takes the
 queue's head, or with the queue empty the first new row write straight
-from the engines. The last write of the pass is at ``W_k H_k + 13``; the next pass's
-first read is at ``W_k H_k + 14``: a column pass spans W_k x H_k +
-COL_BARRIER cycles (COL_BARRIER = 14).
+from the engines. The last write of the pass is at ``W_k H_k + 13``; the
+next pass's first read is at ``W_k H_k + 14``: a column pass spans W_k x
+H_k + COL_BARRIER cycles (COL_BARRIER = 14). COL(k) rebuilds the level-k
+array, that is LL of level k-1, and ROW(k-1) follows it.
+
+Level 1: row pass and vertical unit
+-----------------------------------
+
+COL(1) is the last pass of the standard's order, yet pixels must leave in
+raster order. A column pass over tile memory in column-pair order followed
+by a raster read-out pass would add about W x H cycles, so COL(1) is done
+line-based instead: ROW(1) runs as a row pass (rows in raster order, one
+context, the timing above, its credits as in `Credits`_), and its result
+pairs go to the vertical unit ``arbor_idwt_vlift`` (one unit for the three
+lanes), which does the inverse vertical lifting in raster order with the
+per-column state in a 1R1W register file per lane.
+
+After HOR_SR, level-1 row i = 2n is the vertical low-pass row L[n] of every
+column and row i = 2n + 1 the high-pass row H[n] (n = 0 .. M - 1, M = H/2,
+N = H). The rows reach the unit as L row 0, H row 0, L row 1, H row 1, ...,
+then two flush rows A and B, and for each column c the unit does, with the
+lifting equations of `Lifting equations`_ and the saturation of `Widths and
+saturation`_ at the same two points:
+
+=========== ================================================= ===========
+input row   computes (column c)                               outputs
+=========== ================================================= ===========
+L row 0     nothing                                           nothing
+H row 0     x[0] = sat(L[0] - ((H[0] + H[0] + 2) >>> 2))      nothing
+L row n     nothing                                           x[2n-2]
+(n >= 1)
+H row n     x[2n] = sat(L[n] - ((H[n-1] + H[n] + 2) >>> 2)),  x[2n-1]
+(n >= 1)    x[2n-1] = sat(H[n-1] + ((x[2n-2] + x[2n]) >>> 1))
+flush A     nothing                                           x[N-2]
+flush B     x[N-1] = sat(H[M-1] + ((x[N-2] + x[N-2]) >>> 1))  x[N-1]
+=========== ================================================= ===========
+
+So output row r leaves during input row r + 2 (the flush rows stand for
+input rows N and N + 1), one output sample per input sample, two rows
+behind, in raster order; flush B uses the symmetric extension x[N] =
+x[N-2]. The output unit gets pairs (x[r][2q], x[r][2q+1]) as from a row
+pass.
+
+State. Per column c the unit keeps three COEF_W values in word c of its
+lane's state file: ``xe`` (the latest even result x[2n], before H row n
+has run x[2n-2]), ``hp`` (the latest H, H[n-1] before H row n) and ``lc``
+(the latest L). Bits ``[COEF_W-1:0]`` hold xe, ``[2 COEF_W-1:COEF_W]`` hp,
+``[3 COEF_W-1:2 COEF_W]`` lc; the bits above are written zero and never
+read. An L row writes lc (mask of the lc field); an H row writes xe = x[2n]
+and hp = H[n] (mask of those two fields); flush rows write nothing. Every
+value a row uses was written by an earlier row of the same tile (L row 0 and
+H row 0 do not use xe or hp), so nothing is cleared between tiles and an
+aborted tile leaves nothing the next tile reads.
+
+Input. The sequencer marks every ROW(1) engine pair and every flush token
+in the cycle the pair (or the token) is due at the unit (``iseq_vl_valid``
+with the row kind, the pair index q and, for tokens, ``iseq_vl_flush``).
+Pairs and tokens are at least two cycles apart (all of them follow odd
+samples, or token slots, of one cycle parity). The unit splits a pair into
+its two columns: column 2q issues in the pair's cycle u, column 2q + 1 at
+u + 1.
+
+Pipeline, per column issued at cycle a (a = u or u + 1), one
+carry-propagate adder per stage:
+
+===== ==== ================================================================
+cycle name work
+===== ==== ================================================================
+a     v0   column issue: sample d (this lane's even, or the held odd,
+           engine result; nothing for a token) and tag; the state file's
+           read enable and read address c = 2q + e loaded into flops
+a+1   v1   state-file read on the port
+a+2   v2   the file returns word c; registered at the end of v2 (before
+           any logic)
+a+3   v3   usum = hl + d + 2 (COEF_W + 2 bits), hl = d in H row 0, else hp
+a+4   v4   xn = sat(lc - (usum >>> 2)) (COEF_W + 1 bits, then sat); flush B
+           takes xn = xe (x[N] = x[N-2]); the file's write enable, address
+           c, data {d, d, xn} and mask loaded into flops (L and H rows)
+a+5   v5   write on the port; psum = xe + xn (COEF_W + 1 bits)
+a+6   v6   xo = sat(hp + (psum >>> 1)) (COEF_W + 1 bits, then sat); the
+           column's output: xo for an H row (n >= 1) and flush B, xe for
+           an L row (n >= 1) and flush A
+a+7        column 2q's output held; column 2q + 1's output and the held one
+           registered as the pixel pair
+===== ==== ================================================================
+
+The pixel pair of a pair or token marked at u reaches the output unit at
+``u + VL_LAT`` (VL_LAT = 8, ``ivl_pix_valid``), with ``ivl_pix_last`` on the
+tile's final pair. Rows 0 and 1 (L row 0, H row 0) create no pixel pair
+(``iseq_pix_valid`` low); every later row pair and every token creates one.
+The saturation flags count only results that are used: step 1 in every H
+row, step 2 in H rows n >= 1 and flush B; each cycle in which one acted
+pulses ``ivl_sat`` for its lane (CLIP).
+
+Hazards. Column c is written on the port at a + 5 and read next at
+a' + 1 with a' >= a + W >= a + 8 (a row takes W cycles at the unit), so
+every read sees the previous row's write and no word is read on the edge
+that writes it. Between tiles the next tile's first pair of a column comes
+at least a row of the tile before (W >= 8 cycles) after its last token,
+and after an ABORT a whole load later. The unit needs no enable and no
+stall: pairs come at most one per two cycles and never wait.
+
+Flush. After the last read of ROW(1) the sequencer goes to COL(1) at once
+(no barrier: the flush reads no bank) and issues W flush tokens, those of
+flush row A (q = 0 .. W/2 - 1) then those of flush row B, one per read slot,
+decided in write slots like reads and each with the credit check of two
+pixels. A token issued at t (the cycle its read would be on the port)
+reaches the unit at ``t + TOKEN_LAT`` (TOKEN_LAT = 10), as the pair of a
+read issued at t would, so the first token follows the last row's tail pair
+by two cycles and the unit sees one gap-free stream of rows. The flush
+costs 2W cycles. ``iseq_pix_last`` marks the tile's final token (flush B,
+q = W/2 - 1); handing it to the vertical unit is handing over the tile's
+final pixel pair.
+
+Marker and mode. The unit delays ``iseq_mark`` and the descriptor's SIGNED,
+RCT and GRAY by VL_LAT as well, so a marker stays behind every pair handed
+over before it and each pair reaches the output unit with its own tile's
+mode (the next tile's descriptor may be frozen while the unit still holds
+the final pairs).
+
+Example, 64 x 64, counted from ROW(1)'s first read R: row i pair q at the
+unit at ``R + 64 i + 2q + 10``; the last ROW(1) read at ``R + 4094``; tokens
+at ``R + 4096`` .. ``R + 4222``; the final token at the unit at ``R + 4232``;
+the final pixel pair at the output unit at ``R + 4240``.
 
 Barriers and hazards
 --------------------
@@ -768,30 +930,35 @@ Within a pass every write goes to words the pass has already read and will
 not read again. Between passes the sequencer issues the first read of a
 pass only in the cycle after the previous pass's last write was performed,
 so no read sees a stale word (DRAIN covers these cycles). The first pass,
-COL(L), starts after ``ild_done``, so after the load's last write. The
-engine rule (no trigger sample two cycles after a last sample) holds in
-both schedules: the sample two cycles after a line's last is the next line's
-first or second sample.
+ROW(L), starts after ``ild_done``, so after the load's last write. Between
+ROW(1) and COL(1) there is no barrier: ROW(1) writes nothing and the flush
+reads nothing. The engine rule (no trigger sample two cycles after a last
+sample) holds in both schedules: the sample two cycles after a line's last
+is the next line's first or second sample.
 
 Credits
 -------
 
-Only the level-1 row pass and markers put entries in the output FIFO. The
+Only the level-1 passes and markers put entries in the output FIFO. The
 sequencer keeps a count of free FIFO entries (``OUT_FIFO_DEPTH = 32``,
-OUT_CREDIT_W bits). When it issues a read of pair p of a row in ROW(1) it
-reserves the pixels that read creates: 0 for p = 0, 4 for p = W/2 - 1 (its
-own pair and the tail), 2 otherwise; a marker reserves 1. A read or marker
-is issued only when the registered count covers its reservation (tests of
-the count's upper bits, no magnitude compare). The output unit returns one
-credit per pixel that leaves the FIFO (``iout_pop``). The count is updated
-by one adder. ``iout_pop`` is a flop, high in the cycle after the pixel
-moved, so a credit is in flight for one cycle: credits + reserved pixels
-not yet in the FIFO + FIFO occupancy + ``iout_pop`` = OUT_FIFO_DEPTH at
-all times, the FIFO never overflows, the path from the banks to the FIFO
+OUT_CREDIT_W bits). When it issues a read of pair p of row i in ROW(1) it
+reserves the pixels that read creates at the vertical unit's output: none
+for rows 0 and 1; for i >= 2, 0 for p = 0, 4 for p = W/2 - 1 (its own pair
+and the tail), 2 otherwise. A flush token reserves 2, a marker 1. A read,
+token or marker is issued only when the registered count covers its
+reservation (tests of the count's upper bits, no magnitude compare). The
+output unit returns one credit per pixel that leaves the FIFO
+(``iout_pop``). The count is updated by one adder. ``iout_pop`` is a flop,
+high in the cycle after the pixel moved, so a credit is in flight for one
+cycle: credits + reserved pixels not yet in the FIFO + FIFO occupancy +
+``iout_pop`` = OUT_FIFO_DEPTH at all times, the FIFO never overflows, the
+path from the banks through the engines and the vertical unit to the FIFO
 has no enable, and pix_ready low for any time, whole rows included, stalls
-the reads and loses nothing. The round trip (read to credit return) is
-about 14 cycles, so a consumer taking one pixel per clock never throttles
-the pass.
+the reads and tokens and loses nothing. The round trip (a read's decision
+to the return of its last credit) is about 24 cycles (10 to the vertical
+unit, 8 through it, 4 into the FIFO, 2 out of it), so with a consumer
+taking one pixel per clock about 24 pixels are reserved at a time and the
+pass is never throttled.
 
 Lifting engine
 ==============
@@ -836,10 +1003,13 @@ context may already hold the next line.
 Output path
 ===========
 
-The level-1 row pass produces each component's samples in raster order, two
-pixels per pair, so the output hangs off that pass. ``iout`` takes the pair
-of all three engines in the cycle the sequencer marks it
-(``iseq_pix_valid``) and handles its two pixels in two parallel datapaths:
+The vertical unit produces each component's samples in raster order, two
+pixels per pair (`Level 1: row pass and vertical unit`_), so the output
+hangs off that unit. ``iout`` takes the pair of all three lanes in the cycle
+the vertical unit marks it (``ivl_pix_valid``, on the output unit's
+``iseq_pix_valid`` port: the unit is unchanged, its ports keep the names
+they had when the sequencer and the engines drove them) and handles its two
+pixels in two parallel datapaths:
 
 ::
 
@@ -858,9 +1028,11 @@ R = Cr + G, B = Cb + G. The clamp is an all-zeros / all-ones test of the
 bits above the PIX_W range, not a compare. A clamped lane pulses
 ``iout_clip`` (CLIP). In GRAY, lanes 1 and 2 of pix_data are zero and are
 not clamped or counted for CLIP. The latency is the same in every mode.
-SIGNED, RCT and GRAY are taken from the descriptor in the cycle the pair
-is handed over and travel with it through s0 .. s3: the next tile's
-descriptor may be frozen while a tile's final pair is still in the unit.
+SIGNED, RCT and GRAY are taken in the cycle the pair is handed over, from
+the vertical unit's copy of the descriptor (delayed VL_LAT with the pairs),
+and travel with it through s0 .. s3: the next tile's descriptor may be
+frozen while a tile's final pair is still in the vertical or the output
+unit.
 
 The FIFO holds OUT_FIFO_DEPTH = 32 entries of {pix_abort, pix_last, 3 x
 PIX_W}, takes up to two per clock and gives one. Its head moves into the
@@ -870,10 +1042,11 @@ that register is empty or transfers in the same cycle; each move pulses
 stays nearly empty: the pass makes exactly two pixels every two cycles.
 
 pix_last is set on pixel (H-1, W-1) of a tile. A pixel abort marker is one
-entry with pix_abort = 1, pix_last = 1 and pix_data zero; ``iseq_mark``
-enters it at s0, behind every pair handed over before, never in the same
-cycle as a pair. ``iout_tile_done`` and ``iout_abort_done`` pulse when the
-final pixel and a marker transfer.
+entry with pix_abort = 1, pix_last = 1 and pix_data zero; ``iseq_mark``,
+delayed VL_LAT by the vertical unit (``ivl_mark``), enters it at s0, behind
+every pair handed over before, never in the same cycle as a pair.
+``iout_tile_done`` and ``iout_abort_done`` pulse when the final pixel and a
+marker transfer.
 
 Errors
 ======
@@ -906,14 +1079,22 @@ reset at any time              idle with reset values on the next clock
                                after release; the bitmap clear runs first
 ============================== ==============================================
 
+A source that stops inside a tile holds the block in LOAD, or after an
+error or an ABORT in DISCARD, until its beats resume; ABORT and ENABLE 0
+do not end that wait, only rst_n does.
+
 What the pixel stream shows: a tile discarded during LOAD sends no pixel,
 only its marker. A tile aborted during the passes before ROW(1) sends only
-the marker; during ROW(1) it sends a prefix of its raster pixel stream (whole
-pairs, values exact, no pix_last) and then the marker; its length depends
-on the ABORT's cycle. Every discarded or aborted tile sends exactly one
-marker, after all its pixels, before any pixel of the next tile. After a
-discard or abort the block passes through a boundary (a pending UPDATE
-applies there) and, if enabled, loads the next tile.
+the marker; during ROW(1) or its flush (COL(1)) it sends a prefix of its
+raster pixel stream (whole pairs, values exact, no pix_last) and then the
+marker; its length depends on the ABORT's cycle: the vertical unit lets out
+row r only once input row r + 2 (or a flush row) has come, so an ABORT in
+the first two rows of ROW(1) sends the marker alone (the empty prefix), and
+the pixels of every read and token issued before the ABORT leave. Every
+discarded or aborted tile sends exactly one marker, after all its pixels,
+before any pixel of the next tile. After a discard or abort the block passes
+through a boundary (a pending UPDATE applies there) and, if enabled, loads
+the next tile.
 
 Tile FSM
 ========
@@ -923,12 +1104,12 @@ The sequencer's tile FSM, one state per STATUS.PHASE code (state localparams
 
 ::
 
-   IDLE ─START─► BOUND ─► LOAD ─ild_done─► COL(L) ► DRAIN ► ROW(L) ► DRAIN ► COL(L-1) ... ROW(1) ► DRAIN ─┐
-    ▲              ▲  │     │                                                                          │
-    └── !ENABLE ───┘  │     └─ ild_err / ild_abort_taken ─► MARK ─► (DISCARD) ─► BOUND                 │
-                   ▲  └── ENABLE ─► LOAD        ▲                                                      │
-                   │                            └── DRAIN ◄── ABORT in COL / ROW / DRAIN               │
-                   └───────────────────────────────────────────────────────────────────────────────────┘
+   IDLE ─START─► BOUND ─► LOAD ─ild_done─► ROW(L) ► DRAIN ► COL(L) ► DRAIN ► ROW(L-1) ... ROW(1) ► COL(1) ► DRAIN ─┐
+    ▲              ▲  │     │                                                                                    │
+    └── !ENABLE ───┘  │     └─ ild_err / ild_abort_taken ─► MARK ─► (DISCARD) ─► BOUND                           │
+                   ▲  └── ENABLE ─► LOAD        ▲                                                                │
+                   │                            └── DRAIN ◄── ABORT in ROW / COL / DRAIN                         │
+                   └─────────────────────────────────────────────────────────────────────────────────────────────┘
 
 ================ ===================================== =====================
 state            leaves when                           to
@@ -937,27 +1118,42 @@ IDLE             START                                 BOUND (validation)
 BOUND            set applied or rejected (or nothing   LOAD (iseq_ld_start)
                  pending) and ild_clr_busy low         if the active ENABLE,
                                                        else IDLE
-LOAD             ild_done                              COL, level L
+LOAD             ild_done                              ROW, level L
 LOAD             ild_err, ild_abort_taken              MARK
 LOAD             ABORT in the cycle of ild_done        MARK
-COL(k), ROW(k)   last read of the pass issued          DRAIN
-DRAIN            barrier cycle reached                 ROW(k) after COL(k),
-                                                       COL(k-1) after ROW(k)
-DRAIN            after ROW(1): final pair handed over  BOUND
-COL, ROW, DRAIN  ABORT (tile in flight)                DRAIN (flush: all
-                                                       issued reads done),
-                                                       then MARK
+ROW(k), k >= 2;  last read of the pass issued          DRAIN
+COL(k), k >= 2
+ROW(1)           last read of the pass issued          COL, level 1 (the
+                                                       flush, no barrier)
+COL(1)           last flush token issued               DRAIN
+DRAIN            barrier cycle reached                 COL(k) after ROW(k),
+                                                       ROW(k-1) after COL(k)
+DRAIN            after COL(1): the final token handed  BOUND
+                 to the vertical unit (iseq_pix_last)
+ROW, COL, DRAIN  ABORT (tile in flight)                DRAIN (flush: all
+                                                       issued reads and
+                                                       tokens done), then
+                                                       MARK
 MARK             marker issued (credit available)      DISCARD if the load
                                                        has not seen the end,
                                                        else BOUND
 DISCARD          ild_discard_done                      BOUND
 ================ ===================================== =====================
 
-An ABORT in the cycle the final pair of ROW(1) is handed over still finds
-the tile in flight: the whole tile goes out, pix_last included, then its
-marker. ABORT in LOAD reaches the load one cycle later (``iseq_ld_abort``);
-when that cycle carries ``ild_done`` the sequencer drops the tile itself
-(LOAD to MARK, no DISCARD: the load has seen the end).
+The level-1 column pass has no pass over tile memory of its own: ROW(1)
+(phase ROW, level 1) carries it in the vertical unit, and COL(1) (phase
+COL, level 1) is the two flush rows that finish it, so every phase code
+keeps its meaning. The tile's final pixel pair is handed over when the
+sequencer hands the final flush token to the vertical unit
+(``iseq_pix_valid`` with ``iseq_pix_last``); its pixels reach the output
+unit VL_LAT later, without any further decision. An ABORT in that cycle
+still finds the tile in flight: the whole tile goes out, pix_last
+included, then its marker. An ABORT after the last flush token is issued
+and before the final token is handed over (TOKEN_LAT cycles) likewise lets
+the whole tile out and then sends a marker. ABORT in LOAD reaches the load
+one cycle later (``iseq_ld_abort``); when that cycle carries ``ild_done``
+the sequencer drops the tile itself (LOAD to MARK, no DISCARD: the load has
+seen the end).
 
 A rejected START returns to IDLE. A START runs BOUND with validation
 whether or not PENDING is set. The descriptor is frozen in BOUND, in the
@@ -973,14 +1169,16 @@ phase                           cycles             measured by
 =============================== ================== ========================
 load                            4,096              ``make test``, budget
 last beat to first read         <= 9               (design figure)
-level 3 column + row pass       256 + 256          (passes, not measured
+level 3 row + column pass       256 + 256          (passes, not measured
                                                    apart)
 level 2                         1,024 + 1,024
-level 1                         4,096 + 4,096
-barriers, ROW(1) to final pair  3x14 + 2x10 + 8
+level 1 row pass, flush         4,096 + 128
+barriers, flush to final token  2x10 + 2x14 + 8
+at the vertical unit
+vertical unit (VL_LAT)          8
 final pair to final pixel       about 6
 last beat to last pixel         <= 12,000 (about   ``make test``, budget
-                                10,840 by the
+                                6,860 by the
                                 above)
 final pixel to coef_ready, with <= 16              ``make test``, budget
 a configuration change
@@ -1027,16 +1225,26 @@ arbor_idwt (top)
 Top-level ports as listed above. It instantiates ``arbor_idwt_regs``,
 ``arbor_dwt_cfg``, ``arbor_idwt_load``, ``arbor_idwt_seq``, three
 ``arbor_idwt_lift`` (``u_lift0`` .. ``u_lift2``, lane l gets slice l of
-``iseq_lift_data``), ``arbor_idwt_out``, six ``arbor_sram_sp`` (lane l, bank
-b; ADDR_W = BANK_ADDR_W, DATA_W = COEF_W) and one ``arbor_rf_1r1w`` (ADDR_W
-= RF_ADDR_W, DATA_W = RF_DATA_W). Instance names: ``u_regs``, ``u_cfg``,
-``u_load``, ``u_bitmap`` (the register file), ``u_seq``, ``u_lift0`` ..
-``u_lift2``, ``u_out``, and bank b of lane l is
-``g_bank[b].g_lane[l].u_bank``. Its only logic is the bank-port mux: for
-each bank b, ce, we, addr and the three lanes' wdata come from
-``iseq_mem_*`` when ``iseq_mem_own`` is 1, else from ``ild_mem_*``;
-``mem_rdata`` (2 x COEF_BUS_W) collects the six macros' read data for the
-sequencer.
+``iseq_lift_data``), ``arbor_idwt_vlift``, ``arbor_idwt_out``, six
+``arbor_sram_sp`` (lane l, bank b; ADDR_W = BANK_ADDR_W, DATA_W = COEF_W)
+and four ``arbor_rf_1r1w``: the bitmap (ADDR_W = RF_ADDR_W, DATA_W =
+RF_DATA_W) and three state files (ADDR_W = VL_RF_ADDR_W, DATA_W =
+VL_RF_DATA_W). Instance names: ``u_regs``, ``u_cfg``, ``u_load``,
+``u_bitmap`` (the bitmap register file), ``u_seq``, ``u_lift0`` ..
+``u_lift2``, ``u_vlift``, ``u_out``; bank b of lane l is
+``g_bank[b].g_lane[l].u_bank`` and the state file of lane l
+``g_vstate[l].u_vstate``. Its only logic is the bank-port mux: for each
+bank b, ce, we, addr and the three lanes' wdata come from ``iseq_mem_*``
+when ``iseq_mem_own`` is 1, else from ``ild_mem_*``; ``mem_rdata`` (2 x
+COEF_BUS_W) collects the six macros' read data for the sequencer and
+``vl_rf_rdata`` (3 x VL_RF_DATA_W, lane l at ``[l*VL_RF_DATA_W +:
+VL_RF_DATA_W]``) the state files' for the vertical unit. The output unit's
+pair, marker and mode inputs are wired to the vertical unit (its
+``iseq_pix_valid`` port to ``ivl_pix_valid``, ``iseq_pix_last`` to
+``ivl_pix_last``, ``iseq_mark`` to ``ivl_mark``, ``iseq_desc_signed``,
+``_rct``, ``_gray`` to ``ivl_desc_signed``, ``_rct``, ``_gray``,
+``ilift_even`` and ``ilift_odd`` to ``ivl_even`` and ``ivl_odd``), and the
+register unit's ``ilift_sat`` port to ``ivl_sat``.
 
 arbor_idwt_regs
 ---------------
@@ -1077,7 +1285,8 @@ ild_lane_err,
 ild_short_err,
 ild_long_err,
 ild_mark_err
-ilift_sat           in  3           pulses, one per engine: CLIP
+ilift_sat           in  3           pulses, one per lane: CLIP (ivl_sat: the
+                                    engines' and the vertical unit's)
 iout_clip           in  1           pulse: CLIP
 iout_tile_done      in  1           pulse: TILE_DONE, TILE_CNT + 1
 iout_abort_done     in  1           pulse: ABORT_DONE, ABORT_CNT + 1
@@ -1208,18 +1417,28 @@ iseq_lift_last      out 1           last sample of a line
 iseq_lift_data      out COEF_BUS_W  sample per lane
 ilift_even,         in  COEF_BUS_W  engine pairs, lane l (write-back data)
 ilift_odd
-iseq_pix_valid      out 1           the engines' pair of this cycle is two
-                                    pixels (ROW(1) only)
+iseq_vl_valid       out 1           the engines' pair of this cycle (ROW(1))
+                                    or a flush token goes to the vertical unit
+iseq_vl_flush       out 1           with iseq_vl_valid: a flush token (no
+                                    engine data)
+iseq_vl_odd         out 1           with iseq_vl_valid: an odd level-1 row (an
+                                    H row), or flush row B
+iseq_vl_pair        out POS_W       with iseq_vl_valid: the pair index q
+                                    (columns 2q, 2q + 1)
+iseq_pix_valid      out 1           with iseq_vl_valid: the pair or token
+                                    creates a pixel pair (all but rows 0, 1)
 iseq_pix_last       out 1           with iseq_pix_valid: the tile's final
-                                    pair
-iseq_mark           out 1           pulse: enter a pixel abort marker
+                                    token
+iseq_mark           out 1           pulse: enter a pixel abort marker (through
+                                    the vertical unit)
 iout_pop            in  1           pulse: one pixel left the FIFO (a credit)
 =================== === =========== ===========================================
 
 The sequencer knows from its own tag pipeline which cycle carries which
-engine pair (pass, row, pair, context, tail) and drives iseq_pix_valid and
-iseq_pix_last in that cycle; the engines' valid, context and tail outputs
-are only checked against it.
+engine pair (pass, row, pair, context, tail) and, from a TOKEN_LAT delay
+line, which cycle carries which flush token, and drives the ``iseq_vl_*``
+and ``iseq_pix_*`` outputs in that cycle; the engines' valid, context and
+tail outputs are only checked against it.
 
 arbor_idwt_lift
 ---------------
@@ -1246,6 +1465,51 @@ At the top the three instances' outputs are concatenated: ilift_valid,
 ilift_ctx, ilift_tail and ilift_sat are 3 bits (bit l = lane l), ilift_even
 and ilift_odd are COEF_BUS_W.
 
+arbor_idwt_vlift
+----------------
+
+One unit for the three lanes: shared control, three lane datapaths, one
+state file per lane on shared port controls. No enable and no stall.
+
+=================== === ============== ===========================================
+port                dir width          meaning
+=================== === ============== ===========================================
+iseq_vl_valid,      in  --             pair or token of this cycle, as at
+iseq_vl_flush,                         arbor_idwt_seq
+iseq_vl_odd,
+iseq_vl_pair,
+iseq_pix_valid,
+iseq_pix_last
+iseq_mark           in  1              marker, delayed VL_LAT to ivl_mark
+iseq_desc_signed,   in  1              descriptor, delayed VL_LAT to
+iseq_desc_rct,                         ivl_desc_signed, _rct, _gray
+iseq_desc_gray
+ilift_even,         in  COEF_BUS_W     engine pairs, lane l (ROW(1) rows)
+ilift_odd
+ilift_sat           in  3              engine saturation pulses, merged into
+                                       ivl_sat one cycle later
+ivl_rf_ren          out 1              state files: read enable
+ivl_rf_raddr        out VL_RF_ADDR_W   read word (tile column)
+vl_rf_rdata         in  3 x            read data, lane l (unregistered)
+                        VL_RF_DATA_W
+ivl_rf_wen          out 1              write enable
+ivl_rf_waddr        out VL_RF_ADDR_W   write word (tile column)
+ivl_rf_wdata        out 3 x            write data, lane l: {zero, lc, hp, xe}
+                        VL_RF_DATA_W   fields, each COEF_W
+ivl_rf_wmask        out VL_RF_DATA_W   write mask: the lc field (L row) or the
+                                       xe and hp fields (H row), all lanes
+ivl_pix_valid       out 1              pixel pair valid, VL_LAT after
+                                       iseq_pix_valid
+ivl_pix_last        out 1              with ivl_pix_valid: the tile's final pair
+ivl_even, ivl_odd   out COEF_BUS_W     x[r][2q], x[r][2q+1], lane l
+ivl_mark            out 1              marker, VL_LAT after iseq_mark
+ivl_desc_signed,    out 1              descriptor of the pair in this cycle
+ivl_desc_rct,
+ivl_desc_gray
+ivl_sat             out 3              pulses, one per lane: a vertical-unit
+                                       result saturated, or ilift_sat (CLIP)
+=================== === ============== ===========================================
+
 arbor_idwt_out
 --------------
 
@@ -1253,12 +1517,14 @@ arbor_idwt_out
 port                dir width       meaning
 =================== === =========== ===========================================
 iseq_pix_valid      in  1           pair of this cycle is two pixels
+                                    (ivl_pix_valid)
 iseq_pix_last       in  1           it holds the tile's final pixel
-iseq_mark           in  1           enter a marker
-iseq_desc_signed,   in  1           descriptor
-iseq_desc_rct,
+                                    (ivl_pix_last)
+iseq_mark           in  1           enter a marker (ivl_mark)
+iseq_desc_signed,   in  1           descriptor (ivl_desc_signed, _rct,
+iseq_desc_rct,                      _gray)
 iseq_desc_gray
-ilift_even,         in  COEF_BUS_W  engine pairs, lane l
+ilift_even,         in  COEF_BUS_W  pixel pairs, lane l (ivl_even, ivl_odd)
 ilift_odd
 pix_valid ..        --  --          pixel stream as at the top level
 pix_abort
@@ -1306,12 +1572,32 @@ arbor_idwt_lift_chk       no truncated adder result: each stage's result
                           LIFT_TAIL_LAT after a last sample, with its
                           context; no trigger LIFT_TAIL_GAP after a last
 arbor_idwt_seq_chk        FSM in a legal state and only the table's
-                          transitions; reads only in read slots, writes only
-                          in write slots; no read while a write of the
-                          previous pass is pending; write queue never over
-                          WQ_DEPTH; credits never negative or above
-                          OUT_FIFO_DEPTH, a read or marker only when covered;
-                          marker never with a pair
+                          transitions; passes in the order ROW(L), COL(L),
+                          .., ROW(1), COL(1), COL(1) straight after ROW(1)
+                          and a boundary only after COL(1)'s final token;
+                          reads only in read slots, writes only in write
+                          slots, no bank access for a token; no read while a
+                          write of the previous pass is pending; write queue
+                          never over WQ_DEPTH; credits never negative or
+                          above OUT_FIFO_DEPTH, a read, token or marker only
+                          when covered, reservations equal to the pixels
+                          still to come (tokens included); an engine pair
+                          and a token never for the same cycle; marker never
+                          with a pair
+arbor_idwt_vlift_chk      no truncated adder result: each stage's result
+                          equals the full-width value recomputed from its
+                          operands, or ivl_sat is due and the result is the
+                          saturation bound of its sign; pairs and tokens at
+                          least two cycles apart; no state-file read of a
+                          word whose write is pending or on the port, every
+                          row that updates a column writes it exactly once,
+                          read data used only in the cycle after a read,
+                          every read returns the fields last written (a
+                          shadow of the files);
+                          exactly one pixel pair VL_LAT after each pair or
+                          token with iseq_pix_valid, and at no other time,
+                          ivl_pix_last and ivl_mark VL_LAT after theirs;
+                          the state fits VL_RF_DATA_W
 arbor_idwt_out_chk        FIFO never written when full; pixels leave in
                           order with their data (reference queue); pix_abort
                           only with pix_last and zero data; no truncated RCT
@@ -1321,7 +1607,10 @@ arbor_idwt_mem_chk        one owner drives each bank port; ownership
                           valid, context and tail agree with the sequencer's
                           tags; credits conserved (credits, reserved pixels
                           not yet in the FIFO and FIFO occupancy add up to
-                          OUT_FIFO_DEPTH). It reads, by hierarchical name,
+                          OUT_FIFO_DEPTH); the vertical unit's ROW(1)
+                          pairs are engine pairs of context 0 and its flush
+                          tokens come with no engine pair. It reads, by
+                          hierarchical name,
                           ``u_seq.iseq_otag_valid``, ``_ctx``, ``_tail``
                           (the tag of this cycle's engine pair),
                           ``u_seq.iseq_credit_q`` and
@@ -1346,9 +1635,13 @@ The model (NumPy, written from this document) gives the expected pixel
 stream with markers and the sticky bits: any beat order, saturation, clamp,
 every error case. Unit tests: the engine on random lines of every legal
 length, one and two contexts, with bubbles; the load (addressing, range,
-lane mask, duplicates, forwarding distances 1 to 4); the output unit
-(inverse RCT, level shift, clamp). Top level: sizes and level counts over
-the legal pairs (sampled; full sweep by a make variable), every mode,
+lane mask, duplicates, forwarding distances 1 to 4); the vertical unit (row
+streams of every legal width and height in the ROW(1) order with flush
+tokens, pairs at two-cycle spacing and with gaps, expected values computed
+in the test from the lifting equations, saturation at both steps, a stream
+cut short and the next tile's, the marker and the mode delay); the output
+unit (inverse RCT, level shift, clamp). Top level: sizes and level counts
+over the legal pairs (sampled; full sweep by a make variable), every mode,
 PIX_W 8 and 12, the three beat orders, errors, backpressure, tiles back to
 back with UPDATE, reset in operation, random initial state, the cycle
 budget. Round trip: arbor_dwt's RTL output port into arbor_idwt's RTL input
@@ -1361,7 +1654,7 @@ plan:
 group                       cover points
 =========================== =================================================
 phases                      every PHASE reached; COL and ROW at LEVELS_MAX
-                            and at level 1
+                            and at level 1 (COL(1): the flush)
 beat order                  emission order, resolution order, random
                             permutation; a duplicate at forwarding distance
                             1, 2, 3 and 4; a beat of every band at every
@@ -1373,20 +1666,22 @@ errors                      each of the six causes; a cause with the end
                             the passes
 ABORT                       in LOAD before the first beat (ignored), mid-
                             tile, in the cycle of ild_done, with an error in
-                            flight; in COL, ROW(k > 1), ROW(1), DRAIN; after
-                            the last read of ROW(1); ignored in IDLE,
-                            DISCARD, MARK
+                            flight; in COL(k > 1), ROW(k > 1), ROW(1),
+                            COL(1) (the flush), DRAIN; after the last flush
+                            token; ignored in IDLE, DISCARD, MARK
 configuration               size or level change at a boundary; rejected at
                             a boundary and at START; ENABLE cleared; START
                             with UPDATE; UPDATE as a boundary consumes
                             PENDING; shadow write and UPDATE on the last beat
 bitmap                      BOUND waiting for the clear (after a discard
                             and after reset)
-clamp                       CLIP from the output clamp (each sign) and from
-                            engine saturation (each step)
+clamp                       CLIP from the output clamp (each sign), from
+                            engine saturation (each step) and from
+                            vertical-unit saturation (each step)
 flow control                pix_ready low for a whole tile row with a pixel
                             waiting; FIFO full; a read waiting for credits;
-                            write queue holding three
+                            a flush token waiting for credits; write queue
+                            holding three
 tiles                       RCT, bypass, GRAY, signed, unsigned; 8 x 8 at two
                             levels; 64 x 64 at LEVELS_MAX; non-square; 12-bit
                             full scale at three levels
