@@ -1,7 +1,8 @@
 # OpenROAD flow settings for arbor_idwt on ASAP7: one 400 MHz clock, the six
-# tile-memory banks in fakeram7_2048x39 macros and the occupancy bitmap in
-# one fakeregfile_64x64. PIX_W selects the parameter set (8 by default, 12
-# for the widest words); MAX_TILE stays 64, the only size the wrappers map.
+# tile-memory banks in fakeram7_2048x39 macros, and four fakeregfile_64x64:
+# the occupancy bitmap and the vertical unit's three per-column state files
+# (one per lane). PIX_W selects the parameter set (8 by default, 12 for the
+# widest words); MAX_TILE stays 64, the only size the wrappers map.
 
 ARBOR_FLOW_DIR := $(dir $(abspath $(lastword $(MAKEFILE_LIST))))
 ARBOR_REPO := $(abspath $(ARBOR_FLOW_DIR)/../..)
@@ -31,9 +32,11 @@ export ADDITIONAL_LEFS = $(PLATFORM_DIR)/lef/fakeram7_2048x39.lef \
 export ADDITIONAL_LIBS = $(PLATFORM_DIR)/lib/NLDM/fakeram7_2048x39.lib \
   $(PLATFORM_DIR)/lib/NLDM/fakeregfile_64x64.lib
 
-# Six 20.3 x 166.6 um banks (20,300 um2), the 8.4 x 28.0 um bitmap and a few
-# thousand um2 of standard cells: the core is as tall as a bank with its halo
-# and the power rings, and wide enough for the six banks side by side (24.3
-# um each with the halo) and the bitmap and the logic beside them.
+# Six 20.3 x 166.6 um banks (20,300 um2), four 8.4 x 28.0 um register files
+# (940 um2) and a few thousand um2 of standard cells: the core is as tall as
+# a bank with its halo and the power rings, and wide enough for the six
+# banks side by side (24.3 um each with the halo) and, beside them, the four
+# register files (12.4 x 32.0 um each with the halo, one column of them is
+# 128 um tall) and the logic.
 export DIE_AREA = 0 0 240 190
 export CORE_AREA = 2 2 238 188

@@ -7,5 +7,6 @@ arbor_idwt/arbor_idwt_regs.v
 arbor_idwt/arbor_idwt_load.v
 arbor_idwt/arbor_idwt_lift.v
 arbor_idwt/arbor_idwt_seq.v
+arbor_idwt/arbor_idwt_vlift.v
 arbor_idwt/arbor_idwt_out.v
 arbor_idwt/arbor_idwt.v

@@ -1,7 +1,8 @@
 // arbor_idwt top level: inverse reversible 5/3 engine for JPEG 2000 decode
-// (tagged coefficients in, inverse 2-D lifting in tile memory, inverse RCT,
-// level shift and clamp, raster pixels out) behind an APB register file.
-// Wiring only, plus the ownership mux of the six tile-memory bank ports.
+// (tagged coefficients in, inverse 2-D lifting in tile memory and, at level
+// 1, line by line in the vertical unit; inverse RCT, level shift and clamp,
+// raster pixels out) behind an APB register file. Wiring only, plus the
+// ownership mux of the six tile-memory bank ports.
 
 module arbor_idwt (
     clk,
@@ -135,6 +136,10 @@ module arbor_idwt (
   wire iseq_lift_first;
   wire iseq_lift_last;
   wire [COEF_BUS_W-1:0] iseq_lift_data;
+  wire iseq_vl_valid;
+  wire iseq_vl_flush;
+  wire iseq_vl_odd;
+  wire [POS_W-1:0] iseq_vl_pair;
   wire iseq_pix_valid;
   wire iseq_pix_last;
   wire iseq_mark;
@@ -149,6 +154,22 @@ module arbor_idwt (
   wire [COEF_BUS_W-1:0] ilift_even;
   wire [COEF_BUS_W-1:0] ilift_odd;
   wire [LANES-1:0] ilift_sat;
+  // arbor_idwt_vlift
+  wire ivl_rf_ren;
+  wire [VL_RF_ADDR_W-1:0] ivl_rf_raddr;
+  wire ivl_rf_wen;
+  wire [VL_RF_ADDR_W-1:0] ivl_rf_waddr;
+  wire [LANES*VL_RF_DATA_W-1:0] ivl_rf_wdata;
+  wire [VL_RF_DATA_W-1:0] ivl_rf_wmask;
+  wire ivl_pix_valid;
+  wire ivl_pix_last;
+  wire [COEF_BUS_W-1:0] ivl_even;
+  wire [COEF_BUS_W-1:0] ivl_odd;
+  wire ivl_mark;
+  wire ivl_desc_signed;
+  wire ivl_desc_rct;
+  wire ivl_desc_gray;
+  wire [LANES-1:0] ivl_sat;
   // arbor_idwt_out
   wire iout_pop;
   wire iout_clip;
@@ -157,6 +178,7 @@ module arbor_idwt (
   // Memories
   wire [BANKS*COEF_BUS_W-1:0] mem_rdata;
   wire [RF_DATA_W-1:0] rf_rdata;
+  wire [LANES*VL_RF_DATA_W-1:0] vl_rf_rdata;
 
   // ---------------------------------------------------------------------------
   // Bank-port ownership: the load during LOAD and DISCARD, the sequencer in
@@ -215,7 +237,7 @@ module arbor_idwt (
       .ild_short_err(ild_short_err),
       .ild_long_err(ild_long_err),
       .ild_mark_err(ild_mark_err),
-      .ilift_sat(ilift_sat),
+      .ilift_sat(ivl_sat),
       .iout_clip(iout_clip),
       .iout_tile_done(iout_tile_done),
       .iout_abort_done(iout_abort_done),
@@ -363,6 +385,10 @@ module arbor_idwt (
       .iseq_lift_data(iseq_lift_data),
       .ilift_even(ilift_even),
       .ilift_odd(ilift_odd),
+      .iseq_vl_valid(iseq_vl_valid),
+      .iseq_vl_flush(iseq_vl_flush),
+      .iseq_vl_odd(iseq_vl_odd),
+      .iseq_vl_pair(iseq_vl_pair),
       .iseq_pix_valid(iseq_pix_valid),
       .iseq_pix_last(iseq_pix_last),
       .iseq_mark(iseq_mark),
@@ -457,15 +483,21 @@ module arbor_idwt (
   );
 
   // ---------------------------------------------------------------------------
-  // Output: inverse RCT, level shift, clamp, pixel FIFO
+  // Vertical unit: the level-1 column lifting behind the level-1 row pass,
+  // its per-column state in one register file per lane (shared port
+  // controls, the data of lane l at slice l)
   // ---------------------------------------------------------------------------
-  arbor_idwt_out #(
+  arbor_idwt_vlift #(
       .PIX_W(PIX_W),
       .MAX_TILE(MAX_TILE),
       .LEVELS_MAX(LEVELS_MAX)
-  ) u_out (
+  ) u_vlift (
       .clk(clk),
       .rst_n(rst_n),
+      .iseq_vl_valid(iseq_vl_valid),
+      .iseq_vl_flush(iseq_vl_flush),
+      .iseq_vl_odd(iseq_vl_odd),
+      .iseq_vl_pair(iseq_vl_pair),
       .iseq_pix_valid(iseq_pix_valid),
       .iseq_pix_last(iseq_pix_last),
       .iseq_mark(iseq_mark),
@@ -474,6 +506,63 @@ module arbor_idwt (
       .iseq_desc_gray(iseq_desc_gray),
       .ilift_even(ilift_even),
       .ilift_odd(ilift_odd),
+      .ilift_sat(ilift_sat),
+      .ivl_rf_ren(ivl_rf_ren),
+      .ivl_rf_raddr(ivl_rf_raddr),
+      .vl_rf_rdata(vl_rf_rdata),
+      .ivl_rf_wen(ivl_rf_wen),
+      .ivl_rf_waddr(ivl_rf_waddr),
+      .ivl_rf_wdata(ivl_rf_wdata),
+      .ivl_rf_wmask(ivl_rf_wmask),
+      .ivl_pix_valid(ivl_pix_valid),
+      .ivl_pix_last(ivl_pix_last),
+      .ivl_even(ivl_even),
+      .ivl_odd(ivl_odd),
+      .ivl_mark(ivl_mark),
+      .ivl_desc_signed(ivl_desc_signed),
+      .ivl_desc_rct(ivl_desc_rct),
+      .ivl_desc_gray(ivl_desc_gray),
+      .ivl_sat(ivl_sat)
+  );
+
+  genvar vstate_idx;
+  generate
+    for (vstate_idx = 0; vstate_idx < LANES; vstate_idx = vstate_idx + 1) begin : g_vstate
+      arbor_rf_1r1w #(
+          .ADDR_W(VL_RF_ADDR_W),
+          .DATA_W(VL_RF_DATA_W)
+      ) u_vstate (
+          .clk(clk),
+          .rf_ren(ivl_rf_ren),
+          .rf_raddr(ivl_rf_raddr),
+          .rf_rdata(vl_rf_rdata[vstate_idx*VL_RF_DATA_W+:VL_RF_DATA_W]),
+          .rf_wen(ivl_rf_wen),
+          .rf_waddr(ivl_rf_waddr),
+          .rf_wdata(ivl_rf_wdata[vstate_idx*VL_RF_DATA_W+:VL_RF_DATA_W]),
+          .rf_wmask(ivl_rf_wmask)
+      );
+    end
+  endgenerate
+
+  // ---------------------------------------------------------------------------
+  // Output: inverse RCT, level shift, clamp, pixel FIFO, fed by the vertical
+  // unit (the unit's ports keep the names of their first sources)
+  // ---------------------------------------------------------------------------
+  arbor_idwt_out #(
+      .PIX_W(PIX_W),
+      .MAX_TILE(MAX_TILE),
+      .LEVELS_MAX(LEVELS_MAX)
+  ) u_out (
+      .clk(clk),
+      .rst_n(rst_n),
+      .iseq_pix_valid(ivl_pix_valid),
+      .iseq_pix_last(ivl_pix_last),
+      .iseq_mark(ivl_mark),
+      .iseq_desc_signed(ivl_desc_signed),
+      .iseq_desc_rct(ivl_desc_rct),
+      .iseq_desc_gray(ivl_desc_gray),
+      .ilift_even(ivl_even),
+      .ilift_odd(ivl_odd),
       .pix_valid(pix_valid),
       .pix_ready(pix_ready),
       .pix_data(pix_data),

@@ -7,5 +7,6 @@ arbor_idwt/chk/arbor_idwt_regs_chk.sv
 arbor_idwt/chk/arbor_idwt_load_chk.sv
 arbor_idwt/chk/arbor_idwt_lift_chk.sv
 arbor_idwt/chk/arbor_idwt_seq_chk.sv
+arbor_idwt/chk/arbor_idwt_vlift_chk.sv
 arbor_idwt/chk/arbor_idwt_out_chk.sv
 arbor_idwt/chk/arbor_idwt_mem_chk.sv

@@ -44,6 +44,18 @@ localparam integer RF_DATA_W = MAX_TILE;
 localparam integer RF_DEPTH = MAX_TILE;
 
 // ---------------------------------------------------------------------------
+// Vertical unit: one state-file word per tile column, {lc, hp, xe} in the
+// low 3 x COEF_W bits (at most 63 for every legal parameter set), in the
+// shape of the platform's register-file macro at the defaults
+// ---------------------------------------------------------------------------
+localparam integer VL_RF_ADDR_W = COL_W;
+localparam integer VL_RF_DATA_W = 64;
+localparam integer VL_STATE_W = 3 * COEF_W;
+localparam integer VL_XE_LSB = 0;  // latest even result x[2n]
+localparam integer VL_HP_LSB = COEF_W;  // latest H row value
+localparam integer VL_LC_LSB = 2 * COEF_W;  // latest L row value
+
+// ---------------------------------------------------------------------------
 // Pipeline and flow-control constants
 // ---------------------------------------------------------------------------
 localparam integer CFG_LAT = 2;  // arbor_dwt_cfg: request to done
@@ -53,13 +65,15 @@ localparam integer SAMPLE_LAT = 3;  // read performed to first sample at lift
 localparam integer LIFT_LAT = 4;  // trigger sample to output pair
 localparam integer LIFT_TAIL_LAT = 6;  // last sample of a line to tail pair
 localparam integer LIFT_TAIL_GAP = 2;  // no trigger this many cycles after a last
-localparam integer OUT_LAT = 4;  // engine pair to FIFO entry
+localparam integer OUT_LAT = 4;  // pixel pair to FIFO entry
+localparam integer VL_LAT = 8;  // vertical unit: row pair or token to pixel pair
+localparam integer TOKEN_LAT = 10;  // flush token issue to the vertical unit
 localparam integer ROW_BARRIER = 10;  // row pass span beyond W_k x H_k
 localparam integer COL_BARRIER = 14;  // column pass span beyond W_k x H_k
 localparam integer WQ_DEPTH = 4;  // sequencer write queue, row writes
 localparam integer OUT_FIFO_DEPTH = 32;  // pixels
 localparam integer OUT_CREDIT_W = $clog2(OUT_FIFO_DEPTH + 1);
-localparam integer RESERVE_MID = 2;  // pixels reserved by a mid-row read
+localparam integer RESERVE_MID = 2;  // pixels reserved by a mid-row read or a token
 localparam integer RESERVE_LAST = 4;  // pixels reserved by a row's last read
 localparam integer RESERVE_MARK = 1;
 

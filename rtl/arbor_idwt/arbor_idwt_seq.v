@@ -1,7 +1,8 @@
-// arbor_idwt sequencer: tile FSM and descriptor, the inverse column and row
-// passes from level L down to 1 (both banks per cycle, in place), bank
+// arbor_idwt sequencer: tile FSM and descriptor, the inverse row and column
+// passes from level L down to 2 (both banks per cycle, in place), the
+// level-1 row pass and the flush tokens that feed the vertical unit, bank
 // addresses and the read/write slot schedule, the write queue, pass
-// barriers, output credits and the pixel tags of the level-1 row pass.
+// barriers, output credits and the pair and pixel tags of level 1.
 
 module arbor_idwt_seq (
     clk,
@@ -49,6 +50,10 @@ module arbor_idwt_seq (
     iseq_lift_data,
     ilift_even,
     ilift_odd,
+    iseq_vl_valid,
+    iseq_vl_flush,
+    iseq_vl_odd,
+    iseq_vl_pair,
     iseq_pix_valid,
     iseq_pix_last,
     iseq_mark,
@@ -104,6 +109,10 @@ module arbor_idwt_seq (
   output reg [COEF_BUS_W-1:0] iseq_lift_data;
   input wire [COEF_BUS_W-1:0] ilift_even;
   input wire [COEF_BUS_W-1:0] ilift_odd;
+  output reg iseq_vl_valid;
+  output reg iseq_vl_flush;
+  output reg iseq_vl_odd;
+  output reg [POS_W-1:0] iseq_vl_pair;
   output reg iseq_pix_valid;
   output reg iseq_pix_last;
   output reg iseq_mark;
@@ -134,7 +143,8 @@ module arbor_idwt_seq (
   localparam integer RST_SPAN_VALUE = LOG2_TILE - LEVELS_MAX;
   localparam [LOG2W_W-1:0] RST_SPAN = RST_SPAN_VALUE[LOG2W_W-1:0];
 
-  // Credits: pixels a read or a marker reserves, and the count changes.
+  // Credits: pixels a read, a flush token (one pair, as a mid-row read) or
+  // a marker reserves, and the count changes.
   localparam integer RES_W = 3;
   localparam [RES_W-1:0] RES_NONE = 3'd0;
   localparam [RES_W-1:0] RES_MARK = RESERVE_MARK[RES_W-1:0];
@@ -151,11 +161,11 @@ module arbor_idwt_seq (
   // Read info, set when a read is issued and carried through the read
   // stages s0 (port) .. s3 (second sample formed). Bit fields from 0 up.
   localparam integer RI_COL = 0;  // column pass
-  localparam integer RI_PIX = 1;  // level-1 row pass: pairs are pixels
-  localparam integer RI_FIRST = 2;  // the read starts its lines
-  localparam integer RI_LAST = 3;  // the read ends its lines
-  localparam integer RI_PAIR1 = 4;  // the second sample triggers a pair
-  localparam integer RI_FINAL = 5;  // the tile's last read
+  localparam integer RI_VERT = 1;  // level-1 row pass: pairs go to the vertical unit
+  localparam integer RI_PIX = 2;  // ... and make pixels (rows 2 and on)
+  localparam integer RI_FIRST = 3;  // the read starts its lines
+  localparam integer RI_LAST = 4;  // the read ends its lines
+  localparam integer RI_PAIR1 = 5;  // the second sample triggers a pair
   localparam integer RI_SWAP = 6;  // even column in bank 1: par(j)
   localparam integer RI_SHIFT = 7;  // level k - 1
   localparam integer RI_LINE = RI_SHIFT + LEVEL_W;  // row pass: row i; column pass: g
@@ -168,9 +178,9 @@ module arbor_idwt_seq (
   localparam integer TG_TAIL = 1;  // the sample also returns its line's tail
   localparam integer TG_CTX = 2;
   localparam integer TG_COL = TG_CTX + CTX_W;
-  localparam integer TG_PIX = TG_COL + 1;
-  localparam integer TG_FINAL = TG_PIX + 1;
-  localparam integer TG_SHIFT = TG_FINAL + 1;
+  localparam integer TG_VERT = TG_COL + 1;
+  localparam integer TG_PIX = TG_VERT + 1;
+  localparam integer TG_SHIFT = TG_PIX + 1;
   localparam integer TG_LINE = TG_SHIFT + LEVEL_W;
   localparam integer TG_QPAIR = TG_LINE + ROW_W;  // index q of the triggered pair
   localparam integer TG_QTAIL = TG_QPAIR + POS_W;  // index q of the tail pair
@@ -190,6 +200,15 @@ module arbor_idwt_seq (
   localparam [WQ_CNT_W-1:0] NEW_ONE = 1;
   localparam [WQ_CNT_W-1:0] NEW_TWO = 2;
   localparam [WQ_CNT_W-1:0] WQ_DOWN_ONE = {WQ_CNT_W{1'b1}};
+
+  // Flush token in flight, TOKEN_LAT stages from its slot to the vertical
+  // unit: {final, flush row B, pair q}.
+  localparam integer TK_PAIR = 0;
+  localparam integer TK_ODD = POS_W;
+  localparam integer TK_FINAL = TK_ODD + 1;
+  localparam integer TK_W = TK_FINAL + 1;
+  // The flush is two rows: row mask 1.
+  localparam [ROW_W-1:0] FLUSH_RMASK = {{(ROW_W - 1) {1'b0}}, 1'b1};
 
   function [PHASE_W-1:0] phase_code;
     input [STATE_W-1:0] state;
@@ -256,12 +275,13 @@ module arbor_idwt_seq (
   // one), its level k and shift k - 1, and the masks W_k / 2 - 1 (pairs
   // of a row, column pairs) and H_k - 1 (rows).
   reg iseq_pass_col_q;
-  reg iseq_pass_pix_q;
+  reg iseq_pass_vert_q;  // ROW(1): its pairs go to the vertical unit
+  reg iseq_pass_vflush_q;  // COL(1): flush tokens, no bank access
   reg [LEVEL_W-1:0] iseq_pass_level_q;
   reg [LEVEL_W-1:0] iseq_pass_shift_q;
   reg [POS_W-1:0] iseq_pass_pmask_q;
   reg [ROW_W-1:0] iseq_pass_rmask_q;
-  reg iseq_tile_final_q;  // the tile's last read is issued
+  reg iseq_tile_final_q;  // the tile's last flush token is issued
 
   // Read position: level row i and pair (or column pair) j.
   reg [ROW_W-1:0] iseq_rd_row_q;
@@ -287,6 +307,11 @@ module arbor_idwt_seq (
   reg [TG_W-1:0] iseq_tail_s4;
   reg [TG_W-1:0] iseq_tail_s5;
 
+  // Flush tokens: element 0 in the cycle the token's slot is on the port
+  // (as read stage s0), element TOKEN_LAT - 1 in the cycle before the unit.
+  reg [TOKEN_LAT-1:0] iseq_tok_valid_q;
+  reg [TK_W-1:0] iseq_tok_info_q[0:TOKEN_LAT-1];
+
   // Output tag: the pair the engines present in this cycle and where it goes.
   reg iseq_otag_valid;
   reg [CTX_W-1:0] iseq_otag_ctx;
@@ -296,7 +321,7 @@ module arbor_idwt_seq (
   reg iseq_otag_tail;
   /* verilator lint_on UNUSEDSIGNAL */
   reg iseq_otag_col;
-  reg iseq_otag_pix;
+  reg iseq_otag_vert;
   reg [ROW_W-1:0] iseq_otag_row_a;  // row pass: the row; column pass: row 2q
   reg [ROW_W-1:0] iseq_otag_row_b;  // column pass: row 2q + 1
   reg [POS_W-1:0] iseq_otag_pair;  // row pass: q; column pass: g
@@ -321,10 +346,14 @@ module arbor_idwt_seq (
   wire iseq_rd_row_last = (iseq_rd_row_q == iseq_pass_rmask_q);
   wire iseq_rd_pass_last = iseq_rd_pair_last & iseq_rd_row_last;
 
-  // Pixels a level-1 row-pass read creates: none for j = 0, its own pair
-  // and the tail for the row's last, else the previous pair. The count is
-  // covered when its upper bits say so (no magnitude compare).
-  wire [RES_W-1:0] iseq_rd_reserve = !iseq_pass_pix_q ? RES_NONE : iseq_rd_pair_first ? RES_NONE
+  // Pixels a level-1 row-pass read creates at the vertical unit's output:
+  // none in rows 0 and 1 (the unit runs two rows behind); then none for
+  // j = 0, its own pair and the tail for the row's last, else the previous
+  // pair. A flush token creates one pair. The count is covered when its
+  // upper bits say so (no magnitude compare).
+  wire iseq_rd_row_pixels = (iseq_rd_row_q[ROW_W-1:1] != {POS_W{1'b0}});
+  wire [RES_W-1:0] iseq_rd_reserve = iseq_pass_vflush_q ? RES_MID
+      : !(iseq_pass_vert_q && iseq_rd_row_pixels) ? RES_NONE : iseq_rd_pair_first ? RES_NONE
       : iseq_rd_pair_last ? RES_LAST : RES_MID;
   wire iseq_credit_has_2 = |iseq_credit_q[OUT_CREDIT_W-1:1];
   wire iseq_credit_has_4 = |iseq_credit_q[OUT_CREDIT_W-1:2];
@@ -335,7 +364,7 @@ module arbor_idwt_seq (
   // read in flight, no pair to come, the write queue empty. In the cycle it
   // first holds, the last write is performed, so a read issued now (on the
   // port next cycle) sees every word written.
-  wire iseq_pipe_idle = ~(iseq_rd_s0 | iseq_rd_s1 | iseq_rd_s2 | iseq_rd_s3)
+  wire iseq_pipe_idle = ~(iseq_rd_s0 | iseq_rd_s1 | iseq_rd_s2 | iseq_rd_s3) & ~(|iseq_tok_valid_q)
       & ~(|{iseq_tag_s0[TG_TAIL:TG_PAIR], iseq_tag_s1[TG_TAIL:TG_PAIR],
             iseq_tag_s2[TG_TAIL:TG_PAIR], iseq_tag_s3[TG_TAIL:TG_PAIR]})
       & ~iseq_tail_s4[TG_TAIL] & ~iseq_tail_s5[TG_TAIL] & ~iseq_otag_valid
@@ -353,8 +382,10 @@ module arbor_idwt_seq (
   wire iseq_credit_stall = iseq_rd_allowed & (iseq_slot_q == SLOT_WRITE) & ~ireg_abort
       & ~iseq_rd_covered;
   /* verilator lint_on UNUSEDSIGNAL */
-  wire iseq_rd_tile_last = iseq_rd_issue & iseq_rd_pass_last & ~iseq_pass_col_q
-      & (iseq_pass_shift_q == LEVEL_NONE);
+  wire iseq_rd_tile_last = iseq_rd_issue & iseq_rd_pass_last & iseq_pass_vflush_q;
+  // An issued slot of the flush carries a token and reads no bank.
+  wire iseq_bank_rd = iseq_rd_issue & ~iseq_pass_vflush_q;
+  wire iseq_tok_issue = iseq_rd_issue & iseq_pass_vflush_q;
 
   wire [ROW_W-1:0] iseq_rd_phys_row = iseq_rd_row_q << iseq_pass_shift_q;
   wire [BANKS*BANK_ADDR_W-1:0] iseq_rd_addr = pair_addrs(
@@ -366,11 +397,11 @@ module arbor_idwt_seq (
   wire iseq_rd_col_trig = iseq_rd_row_q[0] & (iseq_rd_row_q[ROW_W-1:1] != {POS_W{1'b0}});
   wire [RI_W-1:0] iseq_ri_d;
   assign iseq_ri_d[RI_COL] = iseq_pass_col_q;
-  assign iseq_ri_d[RI_PIX] = iseq_pass_pix_q;
+  assign iseq_ri_d[RI_VERT] = iseq_pass_vert_q;
+  assign iseq_ri_d[RI_PIX] = iseq_pass_vert_q & iseq_rd_row_pixels;
   assign iseq_ri_d[RI_FIRST] = iseq_pass_col_q ? iseq_rd_row_first : iseq_rd_pair_first;
   assign iseq_ri_d[RI_LAST] = iseq_pass_col_q ? iseq_rd_row_last : iseq_rd_pair_last;
   assign iseq_ri_d[RI_PAIR1] = iseq_pass_col_q ? iseq_rd_col_trig : ~iseq_rd_pair_first;
-  assign iseq_ri_d[RI_FINAL] = iseq_rd_tile_last;
   assign iseq_ri_d[RI_SWAP] = ^iseq_rd_pair_q;
   assign iseq_ri_d[RI_SHIFT+:LEVEL_W] = iseq_pass_shift_q;
   assign iseq_ri_d[RI_LINE+:ROW_W] = iseq_pass_col_q ? {1'b0, iseq_rd_pair_q} : iseq_rd_row_q;
@@ -414,7 +445,7 @@ module arbor_idwt_seq (
         end else if (ild_done) begin
           // An ABORT the load can no longer take: the tile is in memory and
           // in flight, so it is dropped here.
-          iseq_state_d = iseq_abort_in_load ? ST_MARK : ST_COL;
+          iseq_state_d = iseq_abort_in_load ? ST_MARK : ST_ROW;
         end
       end
       ST_DISCARD: begin
@@ -426,12 +457,14 @@ module arbor_idwt_seq (
         if (ireg_abort) begin
           iseq_state_d = ST_FLUSH;
         end else if (iseq_rd_issue && iseq_rd_pass_last) begin
-          iseq_state_d = ST_DRAIN;
+          // ROW(1) goes straight on to its flush: it wrote nothing, and
+          // the flush reads nothing.
+          iseq_state_d = iseq_pass_vert_q ? ST_COL : ST_DRAIN;
         end
       end
       ST_DRAIN: begin
         // The tile is in flight up to and including the cycle its final
-        // pair is handed over.
+        // token is handed to the vertical unit.
         if (ireg_abort) begin
           iseq_state_d = ST_FLUSH;
         end else if (iseq_tile_final_q) begin
@@ -536,37 +569,46 @@ module arbor_idwt_seq (
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      iseq_pass_col_q   <= 1'b1;
-      iseq_pass_pix_q   <= 1'b0;
-      iseq_pass_level_q <= RST_LEVELS;
-      iseq_pass_shift_q <= LEVEL_NONE;
-      iseq_pass_pmask_q <= {POS_W{1'b0}};
-      iseq_pass_rmask_q <= {ROW_W{1'b0}};
-      iseq_tile_final_q <= 1'b0;
+      iseq_pass_col_q    <= 1'b0;
+      iseq_pass_vert_q   <= 1'b0;
+      iseq_pass_vflush_q <= 1'b0;
+      iseq_pass_level_q  <= RST_LEVELS;
+      iseq_pass_shift_q  <= LEVEL_NONE;
+      iseq_pass_pmask_q  <= {POS_W{1'b0}};
+      iseq_pass_rmask_q  <= {ROW_W{1'b0}};
+      iseq_tile_final_q  <= 1'b0;
     end else if (iseq_tile_go) begin
-      // COL(L) first: the level-1 extents divided by 2^(L-1).
-      iseq_pass_col_q   <= 1'b1;
-      iseq_pass_pix_q   <= 1'b0;
-      iseq_pass_level_q <= iseq_desc_levels;
-      iseq_pass_shift_q <= iseq_top_shift;
-      iseq_pass_pmask_q <= iseq_top_pairs[POS_W-1:0];
-      iseq_pass_rmask_q <= top_extent(iseq_span_h_q, 1'b1);
-      iseq_tile_final_q <= 1'b0;
+      // ROW(L) first: the level-1 extents divided by 2^(L-1).
+      iseq_pass_col_q    <= 1'b0;
+      iseq_pass_vert_q   <= (iseq_top_shift == LEVEL_NONE);
+      iseq_pass_vflush_q <= 1'b0;
+      iseq_pass_level_q  <= iseq_desc_levels;
+      iseq_pass_shift_q  <= iseq_top_shift;
+      iseq_pass_pmask_q  <= iseq_top_pairs[POS_W-1:0];
+      iseq_pass_rmask_q  <= top_extent(iseq_span_h_q, 1'b1);
+      iseq_tile_final_q  <= 1'b0;
     end else if (iseq_rd_issue && iseq_rd_pass_last) begin
       // From a pass's last read on, the pass registers describe the next
       // pass; the reads in flight carry what they need.
-      if (iseq_pass_col_q) begin
-        iseq_pass_col_q <= 1'b0;
-        iseq_pass_pix_q <= (iseq_pass_shift_q == LEVEL_NONE);
-      end else if (iseq_pass_shift_q != LEVEL_NONE) begin
-        // COL(k - 1) works on the level-(k - 1) array: twice the extents.
-        iseq_pass_col_q   <= 1'b1;
+      if (iseq_pass_vflush_q) begin
+        iseq_tile_final_q <= 1'b1;
+      end else if (iseq_pass_vert_q) begin
+        // COL(1): two flush rows of W / 2 tokens each.
+        iseq_pass_col_q    <= 1'b1;
+        iseq_pass_vert_q   <= 1'b0;
+        iseq_pass_vflush_q <= 1'b1;
+        iseq_pass_rmask_q  <= FLUSH_RMASK;
+      end else if (!iseq_pass_col_q) begin
+        // COL(k) after ROW(k), over the same array.
+        iseq_pass_col_q <= 1'b1;
+      end else begin
+        // ROW(k - 1) works on the level-(k - 1) array: twice the extents.
+        iseq_pass_col_q   <= 1'b0;
+        iseq_pass_vert_q  <= (iseq_pass_shift_q == LEVEL_STEP);
         iseq_pass_level_q <= iseq_pass_level_q - LEVEL_STEP;
         iseq_pass_shift_q <= iseq_pass_shift_q - LEVEL_STEP;
         iseq_pass_pmask_q <= {iseq_pass_pmask_q[POS_W-2:0], 1'b1};
         iseq_pass_rmask_q <= {iseq_pass_rmask_q[ROW_W-2:0], 1'b1};
-      end else begin
-        iseq_tile_final_q <= 1'b1;
       end
     end
   end
@@ -579,7 +621,7 @@ module arbor_idwt_seq (
       iseq_rd_row_q  <= {ROW_W{1'b0}};
       iseq_rd_pair_q <= {POS_W{1'b0}};
     end else if (iseq_rd_issue) begin
-      if (iseq_pass_col_q) begin
+      if (iseq_pass_col_q && !iseq_pass_vflush_q) begin
         // Column pass: down the rows of a column pair, then the next pair.
         if (iseq_rd_row_last) begin
           iseq_rd_row_q  <= {ROW_W{1'b0}};
@@ -588,7 +630,7 @@ module arbor_idwt_seq (
           iseq_rd_row_q <= iseq_rd_row_q + 1'b1;
         end
       end else if (iseq_rd_pair_last) begin
-        // Row pass: along the pairs of a row, then the next row.
+        // Row pass and flush: along the pairs of a row, then the next row.
         iseq_rd_pair_q <= {POS_W{1'b0}};
         iseq_rd_row_q  <= iseq_rd_row_q + 1'b1;
       end else begin
@@ -652,11 +694,11 @@ module arbor_idwt_seq (
       iseq_ri_s2 <= {RI_W{1'b0}};
       iseq_ri_s3 <= {RI_W{1'b0}};
     end else begin
-      iseq_rd_s0 <= iseq_rd_issue;
+      iseq_rd_s0 <= iseq_bank_rd;
       iseq_rd_s1 <= iseq_rd_s0;
       iseq_rd_s2 <= iseq_rd_s1;
       iseq_rd_s3 <= iseq_rd_s2;
-      if (iseq_rd_issue) begin
+      if (iseq_bank_rd) begin
         iseq_ri_s0 <= iseq_ri_d;
       end
       iseq_ri_s1 <= iseq_ri_s0;
@@ -693,8 +735,8 @@ module arbor_idwt_seq (
   assign iseq_tag_d[TG_TAIL] = iseq_smp_valid & iseq_smp_last;
   assign iseq_tag_d[TG_CTX+:CTX_W] = iseq_smp_ctx;
   assign iseq_tag_d[TG_COL] = iseq_smp_col;
+  assign iseq_tag_d[TG_VERT] = iseq_smp_ri[RI_VERT];
   assign iseq_tag_d[TG_PIX] = iseq_smp_ri[RI_PIX];
-  assign iseq_tag_d[TG_FINAL] = iseq_smp_ri[RI_FINAL];
   assign iseq_tag_d[TG_SHIFT+:LEVEL_W] = iseq_smp_ri[RI_SHIFT+:LEVEL_W];
   assign iseq_tag_d[TG_LINE+:ROW_W] = iseq_smp_ri[RI_LINE+:ROW_W];
   assign iseq_tag_d[TG_QPAIR+:POS_W] = iseq_smp_base - 1'b1;
@@ -732,6 +774,31 @@ module arbor_idwt_seq (
   end
 
   // ---------------------------------------------------------------------------
+  // Flush tokens: a slot's token reaches the vertical unit TOKEN_LAT after
+  // the slot, as the pair of a read in that slot would, so the unit sees
+  // the flush rows straight after ROW(1)'s last tail pair.
+  // ---------------------------------------------------------------------------
+  wire [TK_W-1:0] iseq_tok_d = {iseq_rd_tile_last, iseq_rd_row_q[0], iseq_rd_pair_q};
+  wire iseq_tok_due = iseq_tok_valid_q[TOKEN_LAT-1];
+  wire [TK_W-1:0] iseq_tok_due_info = iseq_tok_info_q[TOKEN_LAT-1];
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      iseq_tok_valid_q <= {TOKEN_LAT{1'b0}};
+    end else begin
+      iseq_tok_valid_q <= {iseq_tok_valid_q[TOKEN_LAT-2:0], iseq_tok_issue};
+    end
+  end
+
+  integer tok_stage;
+  always @(posedge clk) begin
+    iseq_tok_info_q[0] <= iseq_tok_d;
+    for (tok_stage = 1; tok_stage < TOKEN_LAT; tok_stage = tok_stage + 1) begin
+      iseq_tok_info_q[tok_stage] <= iseq_tok_info_q[tok_stage-1];
+    end
+  end
+
+  // ---------------------------------------------------------------------------
   // Output tag: a trigger's pair LIFT_LAT after its sample, a tail pair
   // LIFT_TAIL_LAT after it (never both in one cycle: no trigger comes
   // LIFT_TAIL_GAP after a last sample). Rows and words are resolved here,
@@ -755,7 +822,9 @@ module arbor_idwt_seq (
       iseq_otag_ctx   <= {CTX_W{1'b0}};
       iseq_otag_tail  <= 1'b0;
       iseq_otag_col   <= 1'b0;
-      iseq_otag_pix   <= 1'b0;
+      iseq_otag_vert  <= 1'b0;
+      iseq_vl_valid   <= 1'b0;
+      iseq_vl_flush   <= 1'b0;
       iseq_pix_valid  <= 1'b0;
       iseq_pix_last   <= 1'b0;
     end else begin
@@ -763,10 +832,21 @@ module arbor_idwt_seq (
       iseq_otag_ctx   <= iseq_out_src[TG_CTX+:CTX_W];
       iseq_otag_tail  <= iseq_out_tail_d;
       iseq_otag_col   <= iseq_out_col;
-      iseq_otag_pix   <= iseq_out_src[TG_PIX];
-      iseq_pix_valid  <= iseq_otag_valid_d & iseq_out_src[TG_PIX];
-      iseq_pix_last   <= iseq_out_tail_d & iseq_out_src[TG_PIX] & iseq_out_src[TG_FINAL];
+      iseq_otag_vert  <= iseq_out_src[TG_VERT];
+      // A ROW(1) pair or a flush token for the vertical unit (never both:
+      // tokens follow the pass's last tail pair).
+      iseq_vl_valid   <= (iseq_otag_valid_d & iseq_out_src[TG_VERT]) | iseq_tok_due;
+      iseq_vl_flush   <= iseq_tok_due;
+      iseq_pix_valid  <= (iseq_otag_valid_d & iseq_out_src[TG_PIX]) | iseq_tok_due;
+      iseq_pix_last   <= iseq_tok_due & iseq_tok_due_info[TK_FINAL];
     end
+  end
+
+  // Row parity and pair of a ROW(1) pair (its line is the level-1 row) or
+  // of a token; payload, seen only with iseq_vl_valid.
+  always @(posedge clk) begin
+    iseq_vl_odd  <= iseq_tok_due ? iseq_tok_due_info[TK_ODD] : iseq_out_line[0];
+    iseq_vl_pair <= iseq_tok_due ? iseq_tok_due_info[TK_PAIR+:POS_W] : iseq_out_q;
   end
 
   always @(posedge clk) begin
@@ -781,7 +861,7 @@ module arbor_idwt_seq (
   // column pass holds context 0's pair and, with context 1's, writes rows
   // 2q and 2q + 1 of the column pair. The level-1 row pass writes nothing.
   // ---------------------------------------------------------------------------
-  wire iseq_wr_row = iseq_otag_valid & ~iseq_otag_col & ~iseq_otag_pix;
+  wire iseq_wr_row = iseq_otag_valid & ~iseq_otag_col & ~iseq_otag_vert;
   wire iseq_wr_hold = iseq_otag_valid & iseq_otag_col & (iseq_otag_ctx == {CTX_W{1'b0}});
   wire iseq_wr_cols = iseq_otag_valid & iseq_otag_col & (iseq_otag_ctx != {CTX_W{1'b0}});
   wire [WQ_CNT_W-1:0] iseq_new_count = iseq_wr_cols ? NEW_TWO : iseq_wr_row ? NEW_ONE : NEW_NONE;
@@ -866,9 +946,9 @@ module arbor_idwt_seq (
           iseq_mem_addr <= iseq_wr_entry[WQ_ADDR0+:BANKS*BANK_ADDR_W];
         end
       end else begin
-        iseq_mem_ce <= {BANKS{iseq_rd_issue}};
+        iseq_mem_ce <= {BANKS{iseq_bank_rd}};
         iseq_mem_we <= {BANKS{1'b0}};
-        if (iseq_rd_issue) begin
+        if (iseq_bank_rd) begin
           iseq_mem_addr <= iseq_rd_addr;
         end
       end

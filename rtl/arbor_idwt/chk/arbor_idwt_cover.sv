@@ -64,7 +64,10 @@ module arbor_idwt_cover (
     iout_clamp_pos,
     iout_clamp_neg,
     ilift_step1_sat,
-    ilift_step2_sat
+    ilift_step2_sat,
+    ivl_step1_sat,
+    ivl_step2_sat,
+    iseq_token_stall
 );
   parameter PIX_W = 8;
   parameter MAX_TILE = 64;
@@ -155,6 +158,9 @@ module arbor_idwt_cover (
   input logic iout_clamp_neg;
   input logic ilift_step1_sat;
   input logic ilift_step2_sat;
+  input logic ivl_step1_sat;
+  input logic ivl_step2_sat;
+  input logic iseq_token_stall;
 
   // ---------------------------------------------------------------------------
   // Event decodes
@@ -338,8 +344,13 @@ module arbor_idwt_cover (
   cover property (@(posedge clk) disable iff (!rst_n) ireg_abort && in_load && ild_done);
   c_abort_with_error :
   cover property (@(posedge clk) disable iff (!rst_n) iseq_ld_abort && ild_err);
-  c_abort_col :
-  cover property (@(posedge clk) disable iff (!rst_n) ireg_abort && iseq_phase == PHASE_COL);
+  c_abort_col_upper :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      ireg_abort && iseq_phase == PHASE_COL && iseq_level != LEVEL_ONE);
+  // COL(1): the flush behind ROW(1).
+  c_abort_col_one :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      ireg_abort && iseq_phase == PHASE_COL && iseq_level == LEVEL_ONE);
   c_abort_row_upper :
   cover property (@(posedge clk) disable iff (!rst_n)
       ireg_abort && iseq_phase == PHASE_ROW && iseq_level != LEVEL_ONE);
@@ -412,6 +423,10 @@ module arbor_idwt_cover (
   cover property (@(posedge clk) disable iff (!rst_n) ilift_step1_sat);
   c_saturate_step2 :
   cover property (@(posedge clk) disable iff (!rst_n) ilift_step2_sat);
+  c_saturate_vertical_step1 :
+  cover property (@(posedge clk) disable iff (!rst_n) ivl_step1_sat);
+  c_saturate_vertical_step2 :
+  cover property (@(posedge clk) disable iff (!rst_n) ivl_step2_sat);
 
   // ---------------------------------------------------------------------------
   // Flow control
@@ -422,6 +437,8 @@ module arbor_idwt_cover (
   cover property (@(posedge clk) disable iff (!rst_n) iout_fill_q == OUT_CREDIT_W'(OUT_FIFO_DEPTH));
   c_read_waits_credit :
   cover property (@(posedge clk) disable iff (!rst_n) iseq_credit_stall);
+  c_token_waits_credit :
+  cover property (@(posedge clk) disable iff (!rst_n) iseq_token_stall);
   c_write_queue_three :
   cover property (@(posedge clk) disable iff (!rst_n) iseq_wq_fill == WQ_FILL_W'(3));
 
@@ -530,5 +547,8 @@ bind arbor_idwt arbor_idwt_cover #(
     .iout_clamp_neg(u_out.iout_pair_s2 && !u_out.g_pixel[0].g_lane[0].iout_fits
         && u_out.g_pixel[0].g_lane[0].iout_value[RCT_W-1]),
     .ilift_step1_sat(u_lift0.ilift_xe_sat_d),
-    .ilift_step2_sat(u_lift0.ilift_xo_sat_d)
+    .ilift_step2_sat(u_lift0.ilift_xo_sat_d),
+    .ivl_step1_sat(u_vlift.ivl_xn_sat_d[0]),
+    .ivl_step2_sat(u_vlift.ivl_xo_sat_d[0]),
+    .iseq_token_stall(u_seq.iseq_credit_stall && u_seq.iseq_pass_vflush_q)
 );

@@ -1,7 +1,8 @@
 // arbor_idwt top-level checker: one owner drives each bank port and the
 // owner changes only between accesses; the three engines' valid, context and
-// tail match the sequencer's output tag; and the output credits are
-// conserved between the sequencer's count and the output unit's FIFO.
+// tail match the sequencer's output tag, and the vertical unit's ROW(1)
+// pairs are engine pairs; and the output credits are conserved between the
+// sequencer's count and the output unit's FIFO.
 // Bound to the top level, which is the only place that sees all of them.
 
 module arbor_idwt_mem_chk (
@@ -15,6 +16,8 @@ module arbor_idwt_mem_chk (
     ilift_valid,
     ilift_ctx,
     ilift_tail,
+    iseq_vl_valid,
+    iseq_vl_flush,
     iseq_pix_valid,
     iseq_pix_last,
     iseq_mark,
@@ -47,6 +50,8 @@ module arbor_idwt_mem_chk (
   input logic [LANES-1:0] ilift_valid;
   input logic [LANES*CTX_W-1:0] ilift_ctx;
   input logic [LANES-1:0] ilift_tail;
+  input logic iseq_vl_valid;
+  input logic iseq_vl_flush;
   input logic iseq_pix_valid;
   input logic iseq_pix_last;
   input logic iseq_mark;
@@ -114,11 +119,20 @@ module arbor_idwt_mem_chk (
       iseq_otag_valid |-> ilift_tail == {LANES{iseq_otag_tail}})
   else $error("mem: engine tail %b where the tag has %b", ilift_tail, iseq_otag_tail);
 
-  // Pixel pairs are engine pairs of context 0; the tile's final pair is a tail.
-  a_pixels_are_pairs :
-  assert property (@(posedge clk) disable iff (!rst_n) iseq_pix_valid |->
-      iseq_otag_valid && iseq_otag_ctx == '0 && (!iseq_pix_last || iseq_otag_tail))
-  else $error("mem: pixel pair handed over without a matching engine pair");
+  // The vertical unit's rows are engine pairs of context 0; its flush
+  // tokens come with no engine pair, and the tile's final pair is a token.
+  a_vertical_pairs_are_pairs :
+  assert property (@(posedge clk) disable iff (!rst_n) iseq_vl_valid && !iseq_vl_flush |->
+      iseq_otag_valid && iseq_otag_ctx == '0 && !iseq_pix_last)
+  else $error("mem: ROW(1) pair handed to the vertical unit without a matching engine pair");
+
+  a_tokens_without_pair :
+  assert property (@(posedge clk) disable iff (!rst_n) iseq_vl_flush |-> !iseq_otag_valid)
+  else $error("mem: flush token in the cycle of an engine pair");
+
+  a_pixels_to_vertical_unit :
+  assert property (@(posedge clk) disable iff (!rst_n) iseq_pix_valid |-> iseq_vl_valid)
+  else $error("mem: pixel pair handed over outside the vertical unit's input");
 
   a_pix_last_with_pair :
   assert property (@(posedge clk) disable iff (!rst_n) iseq_pix_last |-> iseq_pix_valid)
@@ -159,7 +173,8 @@ module arbor_idwt_mem_chk (
   else $error("mem: %0d reserved, %0d credits", chk_reserved_q, iseq_credit_q);
 
   // Once the passes and the marker are over (phase outside the passes for
-  // longer than the output pipeline), every reservation has become pixels.
+  // longer than the vertical unit and the output pipeline), every
+  // reservation has become pixels.
   int  chk_quiet_q;
   wire chk_between_tiles = iseq_phase inside {PHASE_IDLE, PHASE_BOUND, PHASE_LOAD, PHASE_DISCARD};
   always_ff @(posedge clk or negedge rst_n) begin
@@ -167,13 +182,14 @@ module arbor_idwt_mem_chk (
       chk_quiet_q <= 0;
     end else if (!chk_between_tiles || iseq_mark) begin
       chk_quiet_q <= 0;
-    end else if (chk_quiet_q <= OUT_LAT) begin
+    end else if (chk_quiet_q <= VL_LAT + OUT_LAT) begin
       chk_quiet_q <= chk_quiet_q + 1;
     end
   end
 
   a_no_reservation_left :
-  assert property (@(posedge clk) disable iff (!rst_n) chk_quiet_q > OUT_LAT |-> chk_reserved_q == 0)
+  assert property (@(posedge clk) disable iff (!rst_n)
+      chk_quiet_q > VL_LAT + OUT_LAT |-> chk_reserved_q == 0)
   else $error("mem: %0d pixels still reserved between tiles", chk_reserved_q);
 
   /* verilator lint_on SYNCASYNCNET */
@@ -195,6 +211,8 @@ bind arbor_idwt arbor_idwt_mem_chk #(
     .ilift_valid(ilift_valid),
     .ilift_ctx(ilift_ctx),
     .ilift_tail(ilift_tail),
+    .iseq_vl_valid(iseq_vl_valid),
+    .iseq_vl_flush(iseq_vl_flush),
     .iseq_pix_valid(iseq_pix_valid),
     .iseq_pix_last(iseq_pix_last),
     .iseq_mark(iseq_mark),

@@ -1,6 +1,7 @@
 // arbor_idwt sequencer checker: FSM legal with only the table's transitions
-// and passes in order; reads in read slots, writes in write slots, both
-// banks together; no first read of a pass with a write of the last pending;
+// and passes in order (ROW(L), COL(L), .., ROW(1), COL(1)); reads in read
+// slots, writes in write slots, both banks together, no bank access for a
+// flush token; no first read of a pass with a write of the last pending;
 // write queue within WQ_DEPTH; credits within OUT_FIFO_DEPTH, every
 // reservation covered and held for exactly the pixels still in flight.
 module arbor_idwt_seq_chk (
@@ -15,6 +16,7 @@ module arbor_idwt_seq_chk (
     iseq_mem_ce,
     iseq_mem_we,
     iseq_rd_issue,
+    iseq_tok_issue,
     iseq_rd_pass_last,
     iseq_tile_go,
     iseq_rd_reserve,
@@ -30,7 +32,10 @@ module arbor_idwt_seq_chk (
     chk_tag_pix,
     chk_tail_valid,
     chk_tail_pix,
+    chk_tok_valid,
     iseq_otag_valid,
+    iseq_vl_valid,
+    iseq_vl_flush,
     iseq_wq_count_q,
     iseq_wq_push,
     iseq_wq_pop,
@@ -98,6 +103,7 @@ module arbor_idwt_seq_chk (
   input logic [BANKS-1:0] iseq_mem_ce;
   input logic [BANKS-1:0] iseq_mem_we;
   input logic iseq_rd_issue;
+  input logic iseq_tok_issue;  // the issued slot is a flush token
   input logic iseq_rd_pass_last;
   input logic iseq_tile_go;
   input logic [2:0] iseq_rd_reserve;
@@ -117,7 +123,11 @@ module arbor_idwt_seq_chk (
   // Bit 0: tail stage s4, bit 1: s5.
   input logic [TAIL_STAGES-1:0] chk_tail_valid;
   input logic [TAIL_STAGES-1:0] chk_tail_pix;
+  // Bit s: token stage s holds a flush token (stage 0: its slot's cycle).
+  input logic [TOKEN_LAT-1:0] chk_tok_valid;
   input logic iseq_otag_valid;
+  input logic iseq_vl_valid;
+  input logic iseq_vl_flush;
   input logic [WQ_CNT_W-1:0] iseq_wq_count_q;
   input logic [WQ_CNT_W-1:0] iseq_wq_push;
   input logic iseq_wq_pop;
@@ -137,9 +147,11 @@ module arbor_idwt_seq_chk (
       step_legal = (to == ST_BND_WAIT) || (to == ST_BND_READY) || (to == ST_LOAD) || (to == ST_IDLE);
       ST_BND_WAIT: step_legal = (to == ST_BND_READY) || (to == ST_LOAD) || (to == ST_IDLE);
       ST_BND_READY: step_legal = (to == ST_LOAD) || (to == ST_IDLE);
-      ST_LOAD: step_legal = (to == ST_COL) || (to == ST_MARK);
+      ST_LOAD: step_legal = (to == ST_ROW) || (to == ST_MARK);
       ST_DISCARD: step_legal = (to == ST_BND_CHECK);
-      ST_ROW, ST_COL: step_legal = (to == ST_DRAIN) || (to == ST_FLUSH);
+      // ROW(1) goes on to its flush, COL(1), without a barrier.
+      ST_ROW: step_legal = (to == ST_DRAIN) || (to == ST_FLUSH) || (to == ST_COL);
+      ST_COL: step_legal = (to == ST_DRAIN) || (to == ST_FLUSH);
       ST_DRAIN:
       step_legal = (to == ST_ROW) || (to == ST_COL) || (to == ST_FLUSH) || (to == ST_BND_CHECK);
       ST_FLUSH: step_legal = (to == ST_MARK);
@@ -185,16 +197,17 @@ module arbor_idwt_seq_chk (
   assert property (@(posedge clk) disable iff (!rst_n) iseq_pending_clr |-> iseq_cfg_req)
   else $error("seq: PENDING consumed without a validation");
 
-  // Passes in order: COL(L) after the load, ROW(k) after COL(k), COL(k - 1)
-  // after ROW(k), and a boundary only after ROW(1) (or an abort's marker).
+  // Passes in order: ROW(L) after the load, COL(k) after ROW(k) (COL(1),
+  // the flush, straight after it), ROW(k - 1) after COL(k), and a boundary
+  // only after COL(1) (or an abort's marker).
   logic chk_prev_col_q;  // the pass before was a column pass
   logic [LEVEL_W-1:0] chk_prev_level_q;
-  logic chk_was_reading_q;
+  logic [STATE_W-1:0] chk_state_before_q;
   always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) chk_was_reading_q <= 1'b0;
-    else chk_was_reading_q <= chk_reading;
+    if (!rst_n) chk_state_before_q <= ST_IDLE;
+    else chk_state_before_q <= iseq_state_q;
   end
-  wire chk_pass_entry = chk_reading && !chk_was_reading_q;
+  wire chk_pass_entry = chk_reading && (iseq_state_q != chk_state_before_q);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -206,32 +219,37 @@ module arbor_idwt_seq_chk (
     end
   end
 
-  seq_first_pass_col_top :
-  assert property (@(posedge clk) disable iff (!rst_n) chk_pass_entry && ($past(
-      iseq_state_q
-  ) == ST_LOAD) |-> (iseq_state_q == ST_COL) && (iseq_level == iseq_desc_levels))
-  else $error("seq: the first pass of a tile is not COL(L)");
-
-  seq_row_after_col :
+  seq_first_pass_row_top :
   assert property (@(posedge clk) disable iff (!rst_n)
-      chk_pass_entry && (iseq_state_q == ST_ROW) |->
-          chk_prev_col_q && (iseq_level == chk_prev_level_q))
-  else $error("seq: ROW(%0d) does not follow COL of its level", iseq_level);
+      chk_pass_entry && (chk_state_before_q == ST_LOAD) |->
+          (iseq_state_q == ST_ROW) && (iseq_level == iseq_desc_levels))
+  else $error("seq: the first pass of a tile is not ROW(L)");
 
   seq_col_after_row :
   assert property (@(posedge clk) disable iff (!rst_n)
-      chk_pass_entry && (iseq_state_q == ST_COL) && ($past(
-      iseq_state_q
-  ) == ST_DRAIN) |-> !chk_prev_col_q && (iseq_level == chk_prev_level_q - 1'b1))
-  else $error("seq: COL(%0d) does not follow ROW of the level above", iseq_level);
+      chk_pass_entry && (iseq_state_q == ST_COL) |->
+          !chk_prev_col_q && (iseq_level == chk_prev_level_q))
+  else $error("seq: COL(%0d) does not follow ROW of its level", iseq_level);
 
-  seq_boundary_after_row1 :
-  assert property (@(posedge clk) disable iff (!rst_n) (iseq_state_q == ST_BND_CHECK) && ($past(
-      iseq_state_q
-  ) == ST_DRAIN) |-> !chk_prev_col_q && (chk_prev_level_q == 1) && $past(
+  seq_flush_straight_after_row1 :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      chk_pass_entry && (iseq_state_q == ST_COL) |->
+          ((iseq_level == 1) == (chk_state_before_q == ST_ROW)))
+  else $error("seq: COL(%0d) entered from state %0d", iseq_level, chk_state_before_q);
+
+  seq_row_after_col :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      chk_pass_entry && (iseq_state_q == ST_ROW) && (chk_state_before_q == ST_DRAIN) |->
+          chk_prev_col_q && (iseq_level == chk_prev_level_q - 1'b1))
+  else $error("seq: ROW(%0d) does not follow COL of the level above", iseq_level);
+
+  seq_boundary_after_col1 :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (iseq_state_q == ST_BND_CHECK) && (chk_state_before_q == ST_DRAIN) |->
+          chk_prev_col_q && (chk_prev_level_q == 1) && $past(
       iseq_pix_last
   ))
-  else $error("seq: boundary from DRAIN without the final pair of ROW(1)");
+  else $error("seq: boundary from DRAIN without the final token of COL(1)");
 
   // ---------------------------------------------------------------------------
   // Bank ports and the write queue
@@ -249,6 +267,11 @@ module arbor_idwt_seq_chk (
   assert property (@(posedge clk) disable iff (!rst_n)
       (iseq_mem_ce == '0 || iseq_mem_ce == '1) && (iseq_mem_we == '0 || iseq_mem_we == '1))
   else $error("seq: the two banks of a pair not accessed together");
+
+  // A flush token's slot carries no bank access.
+  seq_token_reads_no_bank :
+  assert property (@(posedge clk) disable iff (!rst_n) chk_tok_valid[0] |-> (iseq_mem_ce == '0))
+  else $error("seq: bank access in a flush token's slot");
 
   seq_port_owned :
   assert property (@(posedge clk) disable iff (!rst_n) (iseq_mem_ce != '0) |-> iseq_mem_own)
@@ -287,11 +310,13 @@ module arbor_idwt_seq_chk (
   end
 
   wire chk_write_pending = (chk_rd_valid != '0) || ((chk_tag_pair | chk_tag_tail) != '0)
-      || (chk_tail_valid != '0) || iseq_otag_valid || (iseq_wq_count_q != 0);
+      || (chk_tail_valid != '0) || iseq_otag_valid || (iseq_wq_count_q != 0)
+      || (chk_tok_valid != '0);
 
+  // The flush after ROW(1) reads no bank and needs no barrier.
   seq_pass_barrier :
   assert property (@(posedge clk) disable iff (!rst_n)
-      iseq_rd_issue && !chk_pass_open_q |-> !chk_write_pending)
+      iseq_rd_issue && !iseq_tok_issue && !chk_pass_open_q |-> !chk_write_pending)
   else $error("seq: first read of a pass while the pass before still has a write pending");
 
   // ---------------------------------------------------------------------------
@@ -314,10 +339,11 @@ module arbor_idwt_seq_chk (
   assert property (@(posedge clk) disable iff (!rst_n) !(iseq_rd_issue && iseq_mark_send))
   else $error("seq: a read and a marker reserve in one cycle");
 
-  // Reserved pixels not yet handed to the output unit, against the pixels
-  // the pipeline still holds: each ROW(1) read its reservation until its
-  // second sample enters the tags, then two per pair and tail in the tags,
-  // two per pair handed over and one per marker in the cycle they go.
+  // Reserved pixels not yet handed to the vertical unit, against the pixels
+  // the pipeline still holds: each ROW(1) read of rows 2 and on its
+  // reservation until its second sample enters the tags, then two per pair
+  // and tail in the tags, two per flush token in its delay line, two per
+  // pair or token handed over and one per marker in the cycle they go.
   int chk_reserved_q;
   int chk_taken;
   int chk_handed;
@@ -339,6 +365,9 @@ module arbor_idwt_seq_chk (
     end
     for (int stage = 0; stage < TAIL_STAGES; stage++) begin
       if (chk_tail_valid[stage] && chk_tail_pix[stage]) chk_in_pipeline += 2;
+    end
+    for (int stage = 0; stage < TOKEN_LAT; stage++) begin
+      if (chk_tok_valid[stage]) chk_in_pipeline += RESERVE_MID;
     end
   end
 
@@ -376,10 +405,16 @@ module arbor_idwt_seq_chk (
   assert property (@(posedge clk) disable iff (!rst_n) iseq_pix_last |-> iseq_pix_valid)
   else $error("seq: final-pair flag without a pair");
 
-  seq_pix_in_row1 :
+  seq_pix_in_level1 :
   assert property (@(posedge clk) disable iff (!rst_n)
-      iseq_pix_valid |-> (iseq_phase == PHASE_ROW || iseq_phase == PHASE_DRAIN))
-  else $error("seq: pixel pair outside the level-1 row pass");
+      iseq_pix_valid |-> iseq_vl_valid && (iseq_level == 1)
+      && (iseq_phase inside {PHASE_ROW, PHASE_COL, PHASE_DRAIN}))
+  else $error("seq: pixel pair outside ROW(1) and its flush");
+
+  // The vertical unit's input: a ROW(1) engine pair or a token, never both.
+  seq_token_not_with_pair :
+  assert property (@(posedge clk) disable iff (!rst_n) iseq_vl_flush |-> iseq_vl_valid && !iseq_otag_valid)
+  else $error("seq: a flush token for the cycle of an engine pair");
   /* verilator lint_on SYNCASYNCNET */
 
 endmodule
@@ -414,6 +449,7 @@ bind arbor_idwt_seq arbor_idwt_seq_chk #(
     .iseq_mem_ce(iseq_mem_ce),
     .iseq_mem_we(iseq_mem_we),
     .iseq_rd_issue(iseq_rd_issue),
+    .iseq_tok_issue(iseq_tok_issue),
     .iseq_rd_pass_last(iseq_rd_pass_last),
     .iseq_tile_go(iseq_tile_go),
     .iseq_rd_reserve(iseq_rd_reserve),
@@ -439,7 +475,10 @@ bind arbor_idwt_seq arbor_idwt_seq_chk #(
     }),
     .chk_tail_valid({iseq_tail_s5[TG_TAIL], iseq_tail_s4[TG_TAIL]}),
     .chk_tail_pix({iseq_tail_s5[TG_PIX], iseq_tail_s4[TG_PIX]}),
+    .chk_tok_valid(iseq_tok_valid_q),
     .iseq_otag_valid(iseq_otag_valid),
+    .iseq_vl_valid(iseq_vl_valid),
+    .iseq_vl_flush(iseq_vl_flush),
     .iseq_wq_count_q(iseq_wq_count_q),
     .iseq_wq_push(iseq_wq_push),
     .iseq_wq_pop(iseq_wq_pop),
