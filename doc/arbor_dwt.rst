@@ -552,9 +552,15 @@ no beat.
    t+13, t+15        writes of words (2n, 2g+1) and (2n+1, 2g+1)
 
 The two words of a context pair are complete in a write-slot cycle, so both
-wait in the write queue (COL_WQ_DEPTH = 3 words); it holds at most three,
-and every write slot from t+9 carries a write while the group's rows go
-on. The next pair row's words follow from t+17.
+wait in the write queue, which sends one word in every write slot while it
+holds any. Between pair rows eight cycles apart it holds at most three
+words. The last two rows of a group, H_k-2 and H_k-1, are both pair rows,
+read four cycles apart: their eight words are complete by t+13, when only
+three of them have left (write slots t+9, t+11, t+13), so the queue holds
+up to five: COL_WQ_DEPTH = 5 words. The next group's first pair row (its
+row 2) is read twelve cycles after the last row, so the queue empties in
+time, and the port schedule stays at four reads and four writes in eight
+cycles with no gap.
 
 Row pass, level k (the second pass): rows i = 0 .. H_k-1 in order, words
 p = 0 .. W_k/2-1 of each row in order, one context. The engine returns
