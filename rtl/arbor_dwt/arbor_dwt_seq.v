@@ -1,4 +1,4 @@
-// arbor-dwt sequencer: tile FSM and tile descriptor, the row and column passes
+// arbor-dwt sequencer: tile FSM and tile descriptor, the column and row passes
 // of every level, tile-memory addresses and the read/write port schedule,
 // output-FIFO credits, and the beat tags of the lifting-engine outputs
 // (the specification, sections Tile FSM, Tile memory and Output stream).
@@ -138,12 +138,15 @@ module arbor_dwt_seq (
   localparam [STATE_W-1:0] ST_FLUSH = 4'd8;  // abort: beats in flight leave
   localparam [STATE_W-1:0] ST_MARK = 4'd9;
 
-  // A column-pass read of a pair row creates LH of its even column and HL,
-  // HH of its odd column; at the last level also LL of the even column.
-  localparam [2:0] BEATS_BELOW_LAST = 3'd3;
-  localparam [2:0] BEATS_AT_LAST = 3'd4;
-  localparam [2:0] BEATS_MARKER = 3'd1;
+  // A row-pass read of word p > 0 completes pair p - 1 of its row, the last
+  // word also the row's last pair. A pair makes two beats, or HL alone on an
+  // even row below the last level, whose LL is written back. The column pass
+  // makes none.
   localparam [2:0] BEATS_NONE = 3'd0;
+  localparam [2:0] BEATS_ONE = 3'd1;
+  localparam [2:0] BEATS_TWO = 3'd2;
+  localparam [2:0] BEATS_FOUR = 3'd4;
+  localparam [2:0] BEATS_MARKER = 3'd1;
   localparam [OUT_CREDIT_W-1:0] CREDIT_FULL = OUT_CREDITS[OUT_CREDIT_W-1:0];
   localparam [OUT_CREDIT_W-1:0] CREDIT_READ_MIN = BEATS_PER_READ_MAX[OUT_CREDIT_W-1:0];
   // Steps of the credit count, two's complement.
@@ -162,14 +165,14 @@ module arbor_dwt_seq (
   // Pair tag: what the engine output triggered by a sample is, carried with
   // the sample for LIFT_LAT cycles. Fields from bit 0 upwards.
   localparam integer PT_VALID = 0;  // the engines present a pair
-  localparam integer PT_WRITE = 1;  // the pair is written back
-  localparam integer PT_HOLD_LL = 2;  // lo is the low half of a column-pass LL word
+  localparam integer PT_WRITE = 1;  // the pair completes its write-back words
+  localparam integer PT_HOLD = 2;  // the pair is the low half of write-back words
   localparam integer PT_LO_BEAT = 3;  // lo is a beat
   localparam integer PT_HI_BEAT = 4;  // hi is a beat
   localparam integer PT_FINAL = 5;  // hi is the final beat of the tile
   localparam integer PT_CTX = 6;
-  localparam integer PT_ROW = PT_CTX + CTX_W;  // row pass: level row i; column: n
-  localparam integer PT_COL = PT_ROW + ROW_W;  // row pass: pair n; column: j
+  localparam integer PT_ROW = PT_CTX + CTX_W;  // row pass: level row i; column: 2n
+  localparam integer PT_COL = PT_ROW + ROW_W;  // row pass: pair n; column: word 2g + h
   localparam integer PAIR_TAG_W = PT_COL + POS_W;
 
   function [PHASE_W-1:0] phase_of;
@@ -221,7 +224,7 @@ module arbor_dwt_seq (
   function [PAIR_TAG_W-1:0] pair_tag;
     input valid;
     input write;
-    input hold_ll;
+    input hold;
     input lo_beat;
     input hi_beat;
     input final_beat;
@@ -229,7 +232,7 @@ module arbor_dwt_seq (
     input [ROW_W-1:0] row;
     input [POS_W-1:0] col;
     begin
-      pair_tag = {col, row, ctx, final_beat, hi_beat, lo_beat, hold_ll, write, valid};
+      pair_tag = {col, row, ctx, final_beat, hi_beat, lo_beat, hold, write, valid};
     end
   endfunction
 
@@ -300,27 +303,43 @@ module arbor_dwt_seq (
   reg [PAIR_TAG_W-1:0] seq_pair_tag_s3;
   reg [PAIR_TAG_W-1:0] seq_pair_tag_s4;
 
-  // Write side: LL of context 0 waiting for LL of context 2, and the
-  // one-entry buffer of a write produced for a read slot.
-  reg [LANES*COEF_W-1:0] seq_ll_hold_q;
+  // Write side: the pair waiting for the one that completes its words (row
+  // pass: LL of an even pair index; column pass: L and H of context 2h), the
+  // row pass's one-entry buffer of a write produced for a read slot, and the
+  // column pass's write queue (entry 0 the oldest; the valid bits are a
+  // thermometer, entry k valid while more than k words wait).
+  reg [LANES*COEF_W-1:0] seq_lo_hold_q;
+  reg [LANES*COEF_W-1:0] seq_hi_hold_q;
   reg seq_wbuf_valid_q;
   reg [MEM_ADDR_W-1:0] seq_wbuf_addr_q;
   reg [LANES*WORD_W-1:0] seq_wbuf_data_q;
+  reg [COL_WQ_DEPTH-1:0] seq_wq_valid_q;
+  reg [COL_WQ_DEPTH*MEM_ADDR_W-1:0] seq_wq_addr_q;
+  reg [COL_WQ_DEPTH*LANES*WORD_W-1:0] seq_wq_data_q;
 
   // ---------------------------------------------------------------------------
   // Read issue
   // ---------------------------------------------------------------------------
   wire seq_last_level = (seq_pass_level_q == seq_tile_levels_q);
   wire seq_rd_last_word = (seq_rd_word_q == seq_word_mask_q);
+  wire seq_rd_first_word = (seq_rd_word_q == {WCOL_W{1'b0}});
   wire seq_rd_last_row = (seq_rd_row_q == seq_row_mask_q);
   wire seq_rd_first_row = (seq_rd_row_q == {ROW_W{1'b0}});
   wire seq_rd_last_read = seq_rd_last_word & seq_rd_last_row;
   // Column pass: rows 2, 4, .., H_k - 2 complete pair n = row / 2 - 1 of
   // every column, the last row completes pair H_k / 2 - 1.
   wire seq_rd_pair_row = (~seq_rd_row_q[0] & ~seq_rd_first_row) | seq_rd_last_row;
-  wire seq_rd_makes_beats = seq_col_pass_q & seq_rd_pair_row;
+  // Row pass: the even sample of every word but the first completes a pair,
+  // and so does the odd sample of the last word. An even row below the last
+  // level keeps its LL for the next level, so its pairs make HL alone.
+  wire seq_rd_even_pair = ~seq_rd_first_word;
+  wire seq_rd_two_pairs = seq_rd_even_pair & seq_rd_last_word;
+  wire seq_rd_makes_beats = ~seq_col_pass_q & (seq_rd_even_pair | seq_rd_last_word);
+  wire seq_rd_ll_kept = ~seq_rd_row_q[0] & ~seq_last_level;
+  wire [2:0] seq_rd_pair_beats = seq_rd_ll_kept ? BEATS_ONE : BEATS_TWO;
+  wire [2:0] seq_rd_two_pair_beats = seq_rd_ll_kept ? BEATS_TWO : BEATS_FOUR;
   wire [2:0] seq_rd_beats = !seq_rd_makes_beats ? BEATS_NONE
-      : seq_last_level ? BEATS_AT_LAST : BEATS_BELOW_LAST;
+      : seq_rd_two_pairs ? seq_rd_two_pair_beats : seq_rd_pair_beats;
   wire seq_reading = (seq_state_q == ST_ROW) || (seq_state_q == ST_COL);
 
   // A read goes to the port in the next cycle, so it is decided in a write
@@ -348,45 +367,56 @@ module arbor_dwt_seq (
   // ---------------------------------------------------------------------------
   // Fields of the stage-s4 tag: the pair the engines present in this cycle.
   wire seq_pair_out_valid = seq_pair_tag_s4[PT_VALID];
-  // The whole context is kept for the bound memory checker, which compares
-  // it with the engines' lift_ctx; the bands need only its parity.
+  // The context is kept for the bound memory checker, which compares it
+  // with the engines' lift_ctx; the row pass has one context and the bands
+  // follow the level row.
   /* verilator lint_off UNUSEDSIGNAL */
   wire [CTX_W-1:0] seq_pair_out_ctx = seq_pair_tag_s4[PT_CTX+:CTX_W];
   /* verilator lint_on UNUSEDSIGNAL */
   wire [ROW_W-1:0] seq_pair_out_row = seq_pair_tag_s4[PT_ROW+:ROW_W];
   wire [POS_W-1:0] seq_pair_out_col = seq_pair_tag_s4[PT_COL+:POS_W];
 
-  // Even contexts are the low-pass columns (LL, LH), odd ones the high-pass
-  // columns (HL, HH). The pass level only changes once the pipeline is empty.
+  // Only the row pass makes beats: an even (vertically low) level row 2m
+  // gives LL and HL of subband row m, an odd one LH and HH. The pass level
+  // only changes once the pipeline is empty.
   assign seq_beat_lo_valid = seq_pair_out_valid & seq_pair_tag_s4[PT_LO_BEAT];
   assign seq_beat_hi_valid = seq_pair_out_valid & seq_pair_tag_s4[PT_HI_BEAT];
-  assign seq_beat_band_lo = seq_pair_out_ctx[0] ? BAND_HL : BAND_LL;
-  assign seq_beat_band_hi = seq_pair_out_ctx[0] ? BAND_HH : BAND_LH;
+  assign seq_beat_band_lo = seq_pair_out_row[0] ? BAND_LH : BAND_LL;
+  assign seq_beat_band_hi = seq_pair_out_row[0] ? BAND_HH : BAND_HL;
   assign seq_beat_level = seq_pass_level_q;
-  assign seq_beat_row = seq_pair_out_row[POS_W-1:0];
+  assign seq_beat_row = seq_pair_out_row[ROW_W-1:1];
   assign seq_beat_col = seq_pair_out_col;
   assign seq_beat_last = seq_pair_out_valid & seq_pair_tag_s4[PT_FINAL];
 
-  // Row pass: pair n of row i goes to level word (i, n) as {H, L}. Column
-  // pass: LL of columns 4g and 4g + 2 at output row n go to level word
-  // (2n, 2g), column 4g in the low half.
-  wire seq_wr_now = seq_pair_out_valid & seq_pair_tag_s4[PT_WRITE];
-  wire seq_wr_hold_ll = seq_pair_out_valid & seq_pair_tag_s4[PT_HOLD_LL];
-  wire [ROW_W-1:0] seq_wr_row = seq_col_pass_q ? {seq_pair_out_row[ROW_W-2:0], 1'b0}
-      : seq_pair_out_row;
-  wire [WCOL_W-1:0] seq_wr_word = seq_col_pass_q ? {seq_pair_out_col[POS_W-1:1], 1'b0}
-      : seq_pair_out_col;
-  wire [ROW_W-1:0] seq_wr_phys_row = seq_wr_row << seq_level_shift_q;
+  // Row pass: LL of pairs n and n + 1 (n even) of row 2m go to level word
+  // (2m, n), LL(m, n) in the low half, written with pair n + 1. Column pass:
+  // the pairs of contexts 2h and 2h + 1 at pair index n make the L word, to
+  // level word (2n, 2g + h), and the H word, to (2n + 1, 2g + h), column
+  // 4g + 2h in the low half; both are queued with the pair of context 2h + 1.
+  wire seq_wr_pair = seq_pair_out_valid & seq_pair_tag_s4[PT_WRITE];
+  wire seq_wr_now = seq_wr_pair & ~seq_col_pass_q;
+  wire seq_wq_push = seq_wr_pair & seq_col_pass_q;
+  wire seq_wr_hold = seq_pair_out_valid & seq_pair_tag_s4[PT_HOLD];
+  wire [ROW_W-1:0] seq_wr_hi_row = {seq_pair_out_row[ROW_W-1:1], 1'b1};
+  wire [WCOL_W-1:0] seq_wr_word = seq_col_pass_q ? seq_pair_out_col
+      : {seq_pair_out_col[POS_W-1:1], 1'b0};
+  wire [ROW_W-1:0] seq_wr_phys_row = seq_pair_out_row << seq_level_shift_q;
+  wire [ROW_W-1:0] seq_wr_hi_phys_row = seq_wr_hi_row << seq_level_shift_q;
   wire [WCOL_W-1:0] seq_wr_phys_wcol = seq_wr_word << seq_level_shift_q;
   wire [MEM_ADDR_W-1:0] seq_wr_addr = {seq_wr_phys_row, seq_wr_phys_wcol};
-  wire [LANES*WORD_W-1:0] seq_wr_data;
+  wire [MEM_ADDR_W-1:0] seq_wr_hi_addr = {seq_wr_hi_phys_row, seq_wr_phys_wcol};
+  wire [LANES*WORD_W-1:0] seq_wr_data;  // the LL or L word
+  wire [LANES*WORD_W-1:0] seq_wr_hi_data;  // the H word
 
   genvar lane;
   generate
     for (lane = 0; lane < LANES; lane = lane + 1) begin : g_lane
-      assign seq_wr_data[lane*WORD_W+:WORD_W] = seq_col_pass_q
-          ? {lift_lo[lane*COEF_W+:COEF_W], seq_ll_hold_q[lane*COEF_W+:COEF_W]}
-          : {lift_hi[lane*COEF_W+:COEF_W], lift_lo[lane*COEF_W+:COEF_W]};
+      assign seq_wr_data[lane*WORD_W+:WORD_W] = {
+        lift_lo[lane*COEF_W+:COEF_W], seq_lo_hold_q[lane*COEF_W+:COEF_W]
+      };
+      assign seq_wr_hi_data[lane*WORD_W+:WORD_W] = {
+        lift_hi[lane*COEF_W+:COEF_W], seq_hi_hold_q[lane*COEF_W+:COEF_W]
+      };
       // The even sample of a word first, the odd one in the next cycle.
       assign seq_lift_data[lane*COEF_W+:COEF_W] = seq_lift_odd_q
           ? seq_rd_data_s2[lane*WORD_W+COEF_W+:COEF_W]
@@ -395,14 +425,15 @@ module arbor_dwt_seq (
   endgenerate
 
   // Empty pipeline: no read in flight, no pair still to come from the
-  // engines, no write waiting. A beat in s4 is taken by the output unit's
-  // input register at the end of this cycle, the same edge at which the pass
-  // registers it is decoded with may change; a write on the port is
-  // performed at that edge, before any read of the next pass can reach the
-  // port.
+  // engines, no write waiting or queued. A beat in s4 is taken by the
+  // output unit's input register at the end of this cycle, the same edge at
+  // which the pass registers it is decoded with may change; a write on the
+  // port is performed at that edge, before any read of the next pass can
+  // reach the port.
   wire seq_pipe_busy = seq_rd_valid_s0 | seq_rd_valid_s1 | seq_rd_valid_s2
       | seq_pair_tag_s0[PT_VALID] | seq_pair_tag_s1[PT_VALID] | seq_pair_tag_s2[PT_VALID]
-      | seq_pair_tag_s3[PT_VALID] | seq_wr_now | seq_wbuf_valid_q;
+      | seq_pair_tag_s3[PT_VALID] | seq_wr_now | seq_wbuf_valid_q | seq_wq_push
+      | seq_wq_valid_q[0];
 
   // ---------------------------------------------------------------------------
   // Tile FSM
@@ -444,7 +475,7 @@ module arbor_dwt_seq (
         if (ing_short_err || ing_long_err || ing_abort_taken) begin
           seq_state_d = ST_MARK;
         end else if (ing_load_done) begin
-          seq_state_d = regs_abort ? ST_MARK : ST_ROW;
+          seq_state_d = regs_abort ? ST_MARK : ST_COL;
         end
       end
       ST_DISCARD: begin
@@ -467,10 +498,10 @@ module arbor_dwt_seq (
         if (regs_abort) begin
           seq_state_d = ST_FLUSH;
         end else if (!seq_pipe_busy) begin
-          if (!seq_col_pass_q) begin
-            seq_state_d = ST_COL;
-          end else if (!seq_last_level) begin
+          if (seq_col_pass_q) begin
             seq_state_d = ST_ROW;
+          end else if (!seq_last_level) begin
+            seq_state_d = ST_COL;
           end else begin
             seq_state_d = ST_BOUND_CHECK;
           end
@@ -491,13 +522,13 @@ module arbor_dwt_seq (
     endcase
   end
 
-  // Pass starts, as transitions of the FSM.
-  wire seq_start_first_row = (seq_state_q == ST_LOAD) & (seq_state_d == ST_ROW);
-  wire seq_start_col = (seq_state_q == ST_DRAIN) & (seq_state_d == ST_COL);
-  wire seq_start_next_row = (seq_state_q == ST_DRAIN) & (seq_state_d == ST_ROW);
-  wire seq_pass_start = seq_start_first_row | seq_start_col | seq_start_next_row;
-  wire [LEVEL_W-1:0] seq_pass_level_d = seq_start_first_row ? LEVEL_ONE
-      : seq_start_next_row ? seq_pass_level_q + 1'b1 : seq_pass_level_q;
+  // Pass starts, as transitions of the FSM: COL(1), ROW(1), COL(2), ..
+  wire seq_start_first_col = (seq_state_q == ST_LOAD) & (seq_state_d == ST_COL);
+  wire seq_start_row = (seq_state_q == ST_DRAIN) & (seq_state_d == ST_ROW);
+  wire seq_start_next_col = (seq_state_q == ST_DRAIN) & (seq_state_d == ST_COL);
+  wire seq_pass_start = seq_start_first_col | seq_start_row | seq_start_next_col;
+  wire [LEVEL_W-1:0] seq_pass_level_d = seq_start_first_col ? LEVEL_ONE
+      : seq_start_next_col ? seq_pass_level_q + 1'b1 : seq_pass_level_q;
 
   // STATUS outputs are registered from the next state, so they always
   // describe the state the FSM is in.
@@ -579,17 +610,17 @@ module arbor_dwt_seq (
       seq_row_mask_q <= {ROW_W{1'b0}};
     end else begin
       seq_pass_level_q <= seq_pass_level_d;
-      if (seq_start_first_row) begin
+      if (seq_start_first_col) begin
         seq_level_shift_q <= LEVEL_NONE;
-        seq_col_pass_q <= 1'b0;
+        seq_col_pass_q <= 1'b1;
         seq_word_mask_q <= seq_tile_word_mask;
         seq_row_mask_q <= seq_tile_row_mask;
-      end else if (seq_start_col) begin
-        seq_col_pass_q <= 1'b1;
-      end else if (seq_start_next_row) begin
+      end else if (seq_start_row) begin
+        seq_col_pass_q <= 1'b0;
+      end else if (seq_start_next_col) begin
         // Level k + 1 works on the LL band: half the words and rows.
         seq_level_shift_q <= seq_level_shift_q + 1'b1;
-        seq_col_pass_q <= 1'b0;
+        seq_col_pass_q <= 1'b1;
         seq_word_mask_q <= seq_word_mask_q >> 1;
         seq_row_mask_q <= seq_row_mask_q >> 1;
       end
@@ -633,7 +664,7 @@ module arbor_dwt_seq (
   wire [2:0] seq_credit_take = seq_rd_issue ? seq_rd_beats : seq_mark_send ? BEATS_MARKER
       : BEATS_NONE;
   // Change of the count in this cycle, one credit back on out_pop less the
-  // 0, 1, 3 or 4 taken, as a table of two's-complement constants, so that
+  // 0, 1, 2 or 4 taken, as a table of two's-complement constants, so that
   // the update is the one adder of its stage.
   reg [OUT_CREDIT_W-1:0] seq_credit_step;
 
@@ -642,11 +673,12 @@ module arbor_dwt_seq (
       seq_credit_take, out_pop
     })
       {BEATS_NONE, 1'b1} : seq_credit_step = CREDIT_UP_1;
-      {BEATS_MARKER, 1'b0} : seq_credit_step = CREDIT_DOWN_1;
-      {BEATS_BELOW_LAST, 1'b1} : seq_credit_step = CREDIT_DOWN_2;
-      {BEATS_BELOW_LAST, 1'b0}, {BEATS_AT_LAST, 1'b1} : seq_credit_step = CREDIT_DOWN_3;
-      {BEATS_AT_LAST, 1'b0} : seq_credit_step = CREDIT_DOWN_4;
-      // Nothing taken and no credit back, or a marker's credit and a pop.
+      {BEATS_ONE, 1'b0}, {BEATS_TWO, 1'b1} : seq_credit_step = CREDIT_DOWN_1;
+      {BEATS_TWO, 1'b0} : seq_credit_step = CREDIT_DOWN_2;
+      {BEATS_FOUR, 1'b1} : seq_credit_step = CREDIT_DOWN_3;
+      {BEATS_FOUR, 1'b0} : seq_credit_step = CREDIT_DOWN_4;
+      // Nothing taken and no credit back, or one taken (a marker or an HL
+      // alone) and one back.
       default: seq_credit_step = CREDIT_KEEP;
     endcase
   end
@@ -699,11 +731,10 @@ module arbor_dwt_seq (
         // A row-pass line is a row (two samples per word), a column-pass
         // line a column (one sample per word, all four start and end
         // together).
-        seq_rd_line_start_s0 <= seq_col_pass_q ? seq_rd_first_row
-            : (seq_rd_word_q == {WCOL_W{1'b0}});
+        seq_rd_line_start_s0 <= seq_col_pass_q ? seq_rd_first_row : seq_rd_first_word;
         seq_rd_line_end_s0 <= seq_col_pass_q ? seq_rd_last_row : seq_rd_last_word;
         seq_rd_pair_row_s0 <= seq_rd_pair_row;
-        seq_rd_final_s0 <= seq_col_pass_q & seq_last_level & seq_rd_last_read;
+        seq_rd_final_s0 <= ~seq_col_pass_q & seq_last_level & seq_rd_last_read;
       end
       seq_rd_valid_s1 <= seq_rd_valid_s0;
       seq_rd_row_s1 <= seq_rd_row_s0;
@@ -732,10 +763,13 @@ module arbor_dwt_seq (
     end
   end
 
-  // Column pass: the pair index n is the subband row, in the row field; for
-  // the even sample (word in s1) and for the odd sample (word in s2).
-  wire [ROW_W-1:0] seq_even_pair_row = {1'b0, seq_rd_pair_s1};
-  wire [ROW_W-1:0] seq_odd_pair_row = {1'b0, seq_rd_pair_s2};
+  // Column pass: the row field holds 2n, the row of the L word of pair
+  // index n; for the even sample (word in s1) and for the odd sample (word
+  // in s2). Row pass: an even row below the last level keeps its LL.
+  wire [ROW_W-1:0] seq_even_pair_row = {seq_rd_pair_s1, 1'b0};
+  wire [ROW_W-1:0] seq_odd_pair_row = {seq_rd_pair_s2, 1'b0};
+  wire seq_even_ll_kept = ~seq_rd_row_s1[0] & ~seq_last_level;
+  wire seq_odd_ll_kept = ~seq_rd_row_s2[0] & ~seq_last_level;
 
   // The sample of the next cycle: the even half of the word in s1 (it is in
   // s2 next cycle), else the odd half of the word in s2. Reads are at least
@@ -758,29 +792,29 @@ module arbor_dwt_seq (
       seq_lift_valid_d = 1'b1;
       seq_lift_first_d = seq_rd_line_start_s1;
       if (seq_col_pass_q) begin
-        // Context 0 or 2: LH, and LL (a beat at the last level, else the
-        // low or high half of the LL word written back).
+        // Context 0 or 2: the low halves of the L and H words.
         seq_lift_ctx_d = {seq_rd_word_s1[0], 1'b0};
         seq_lift_last_d = seq_rd_line_end_s1;
         seq_pair_tag_d = pair_tag(
           seq_rd_pair_row_s1,
-          seq_rd_word_s1[0] & ~seq_last_level,
-          ~seq_rd_word_s1[0] & ~seq_last_level,
-          seq_last_level,
+          1'b0,
           1'b1,
+          1'b0,
+          1'b0,
           1'b0,
           seq_lift_ctx_d,
           seq_even_pair_row,
           seq_rd_word_s1
         );
       end else begin
-        // Row pass: sample 2p completes pair p - 1 of the row.
+        // Row pass: sample 2p completes pair p - 1 of the row; a kept LL of
+        // an even pair index waits for the next pair's, which writes both.
         seq_pair_tag_d = pair_tag(
           ~seq_rd_line_start_s1,
+          seq_even_ll_kept & seq_rd_pair_s1[0],
+          seq_even_ll_kept & ~seq_rd_pair_s1[0],
+          ~seq_even_ll_kept,
           1'b1,
-          1'b0,
-          1'b0,
-          1'b0,
           1'b0,
           seq_lift_ctx_d,
           seq_rd_row_s1,
@@ -792,29 +826,30 @@ module arbor_dwt_seq (
       seq_lift_odd_d   = 1'b1;
       seq_lift_last_d  = seq_rd_line_end_s2;
       if (seq_col_pass_q) begin
-        // Context 1 or 3: HL and HH, both beats.
+        // Context 1 or 3: the high halves; the L and H words are complete.
         seq_lift_ctx_d = {seq_rd_word_s2[0], 1'b1};
         seq_lift_first_d = seq_rd_line_start_s2;
         seq_pair_tag_d = pair_tag(
           seq_rd_pair_row_s2,
+          1'b1,
           1'b0,
           1'b0,
-          1'b1,
-          1'b1,
-          seq_rd_final_s2,
+          1'b0,
+          1'b0,
           seq_lift_ctx_d,
           seq_odd_pair_row,
           seq_rd_word_s2
         );
       end else begin
-        // Row pass: the last sample of a row completes its last pair.
+        // Row pass: the last sample of a row completes its last pair, of
+        // odd index W_k / 2 - 1, so a kept LL completes its word.
         seq_pair_tag_d = pair_tag(
           seq_rd_line_end_s2,
+          seq_odd_ll_kept,
+          1'b0,
+          ~seq_odd_ll_kept,
           1'b1,
-          1'b0,
-          1'b0,
-          1'b0,
-          1'b0,
+          seq_rd_final_s2,
           seq_lift_ctx_d,
           seq_rd_row_s2,
           seq_rd_word_s2
@@ -853,17 +888,19 @@ module arbor_dwt_seq (
   // Memory port
   // ---------------------------------------------------------------------------
   // The port flops are loaded for the next cycle: a read when it is a read
-  // slot, else the buffered write or the write the engines present now. A
-  // write presented when the next cycle is a read slot waits in the buffer.
-  // A word read in read slot t feeds its even sample at t + 2 and its odd
-  // one at t + 3, so with LIFT_LAT = 4 their pairs reach s4 at t + 6 (a read
-  // slot: the write goes straight to the write slot t + 7) and t + 7 (a
-  // write slot: the write waits for t + 9). Row pass: only the last pair of
-  // a row is completed by an odd sample; the pair before it takes t + 7, the
-  // next row's first pair reaches s4 at t + 10, so the buffer is free again
-  // and every write slot carries a write. Column pass: the LL word is
-  // completed by the even sample of context 2 and never waits.
-  // (arbor_dwt_seq_chk asserts that the buffer never overflows.)
+  // slot, else the buffered write, the write the engines present now or the
+  // head of the write queue. A word read in read slot t feeds its even
+  // sample at t + 2 and its odd one at t + 3, so with LIFT_LAT = 4 their
+  // pairs reach s4 at t + 6 (a read slot) and t + 7 (a write slot).
+  // Row pass: a pair of an even sample writes straight to the write slot
+  // t + 7; the last pair of a row, of the odd sample, waits in the buffer
+  // for t + 9, and the next row is odd and writes nothing, so the buffer is
+  // free again in time. Column pass: the words are completed by the odd
+  // samples, in write slots, two at a time, and wait in the queue; it
+  // sends one in every write slot while it holds any.
+  // (arbor_dwt_seq_chk asserts that neither overflows.)
+  wire seq_wq_pop = seq_read_slot_q & seq_wq_valid_q[0] & ~seq_wbuf_valid_q & ~seq_wr_now;
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       seq_read_slot_q <= 1'b0;
@@ -885,8 +922,8 @@ module arbor_dwt_seq (
           seq_wbuf_addr_q  <= seq_wr_addr;
         end
       end else begin
-        seq_mem_ce <= seq_wbuf_valid_q | seq_wr_now;
-        seq_mem_we <= seq_wbuf_valid_q | seq_wr_now;
+        seq_mem_ce <= seq_wbuf_valid_q | seq_wr_now | seq_wq_valid_q[0];
+        seq_mem_we <= seq_wbuf_valid_q | seq_wr_now | seq_wq_valid_q[0];
         if (seq_wbuf_valid_q) begin
           seq_mem_addr <= seq_wbuf_addr_q;
           // A write presented now takes the buffer just emptied.
@@ -896,16 +933,53 @@ module arbor_dwt_seq (
           end
         end else if (seq_wr_now) begin
           seq_mem_addr <= seq_wr_addr;
+        end else if (seq_wq_valid_q[0]) begin
+          seq_mem_addr <= seq_wq_addr_q[MEM_ADDR_W-1:0];
         end
       end
     end
   end
 
-  // Write data and the LL half word: datapath, only used under the flags
-  // above.
+  // Write queue: a push appends the L word, then the H word, after the last
+  // valid entry; a pop shifts every entry one place towards the head. Pushes
+  // come in write slots and pops in read slots, so they never meet.
+  wire [COL_WQ_DEPTH+1:0] seq_wq_filled = {seq_wq_valid_q, 2'b11};
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      seq_wq_valid_q <= {COL_WQ_DEPTH{1'b0}};
+    end else if (seq_wq_pop) begin
+      seq_wq_valid_q <= {1'b0, seq_wq_valid_q[COL_WQ_DEPTH-1:1]};
+    end else if (seq_wq_push) begin
+      seq_wq_valid_q <= {seq_wq_valid_q[COL_WQ_DEPTH-3:0], 2'b11};
+    end
+  end
+
+  integer slot;
   always @(posedge clk) begin
-    if (seq_wr_hold_ll) begin
-      seq_ll_hold_q <= lift_lo;
+    if (seq_wq_pop) begin
+      seq_wq_addr_q <= seq_wq_addr_q >> MEM_ADDR_W;
+      seq_wq_data_q <= seq_wq_data_q >> (LANES * WORD_W);
+    end else if (seq_wq_push) begin
+      for (slot = 0; slot < COL_WQ_DEPTH; slot = slot + 1) begin
+        if (seq_wq_filled[slot+1] && !seq_wq_filled[slot+2]) begin
+          // The first free entry.
+          seq_wq_addr_q[slot*MEM_ADDR_W+:MEM_ADDR_W] <= seq_wr_addr;
+          seq_wq_data_q[slot*LANES*WORD_W+:LANES*WORD_W] <= seq_wr_data;
+        end else if (seq_wq_filled[slot] && !seq_wq_filled[slot+1]) begin
+          // The second free entry.
+          seq_wq_addr_q[slot*MEM_ADDR_W+:MEM_ADDR_W] <= seq_wr_hi_addr;
+          seq_wq_data_q[slot*LANES*WORD_W+:LANES*WORD_W] <= seq_wr_hi_data;
+        end
+      end
+    end
+  end
+
+  // Write data and the held pair: datapath, only used under the flags above.
+  always @(posedge clk) begin
+    if (seq_wr_hold) begin
+      seq_lo_hold_q <= lift_lo;
+      seq_hi_hold_q <= lift_hi;
     end
     if (!seq_read_slot_q) begin
       if (seq_wr_now) begin
@@ -918,6 +992,8 @@ module arbor_dwt_seq (
       end
     end else if (seq_wr_now) begin
       seq_mem_wdata <= seq_wr_data;
+    end else if (seq_wq_valid_q[0]) begin
+      seq_mem_wdata <= seq_wq_data_q[LANES*WORD_W-1:0];
     end
   end
 

@@ -200,7 +200,7 @@ module arbor_dwt_cover (
   cover property (@(posedge clk) disable iff (!rst_n) regs_abort && seq_state_q == ST_DRAIN);
   c_abort_after_last_read :
   cover property (@(posedge clk) disable iff (!rst_n)
-      regs_abort && seq_state_q == ST_DRAIN && seq_col_pass_q && seq_last_level);
+      regs_abort && seq_state_q == ST_DRAIN && !seq_col_pass_q && seq_last_level);
   c_abort_ignored_idle :
   cover property (@(posedge clk) disable iff (!rst_n) regs_abort && seq_state_q == ST_IDLE);
   c_abort_ignored_before_first_pixel :

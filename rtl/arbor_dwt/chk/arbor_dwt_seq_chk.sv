@@ -1,8 +1,10 @@
 // arbor-dwt sequencer checker: tile FSM legal; output credits within the
 // credit pool, never more taken than free, reserved exactly for the beats in
-// the pipeline and covering every read; marker never with a beat; reads and
-// writes in their slots; passes started after the previous pass's writes;
-// memory port driven only while owned; loads started only from a boundary.
+// the pipeline and covering every read; column-pass reads make no beat;
+// marker never with a beat; reads and writes in their slots; write buffer
+// and write queue never overflow; passes started after the previous pass's
+// writes; memory port driven only while owned; loads started only from a
+// boundary.
 
 module arbor_dwt_seq_chk (
     clk,
@@ -19,13 +21,21 @@ module arbor_dwt_seq_chk (
     seq_mem_we,
     seq_wr_now,
     seq_wbuf_valid_q,
+    seq_wq_push,
+    seq_wq_pop,
+    seq_wq_valid_q,
     seq_tag_writes,
     seq_rd_valid_s0,
     seq_rd_valid_s1,
     seq_rd_valid_s2,
-    seq_rd_pair_row_s0,
-    seq_rd_pair_row_s1,
-    seq_rd_pair_row_s2,
+    seq_rd_line_start_s0,
+    seq_rd_line_start_s1,
+    seq_rd_line_end_s0,
+    seq_rd_line_end_s1,
+    seq_rd_line_end_s2,
+    seq_rd_odd_row_s0,
+    seq_rd_odd_row_s1,
+    seq_rd_odd_row_s2,
     seq_col_pass_q,
     seq_last_level,
     seq_tag_lo_beats,
@@ -108,14 +118,24 @@ module arbor_dwt_seq_chk (
   input logic seq_mem_we;
   input logic seq_wr_now;
   input logic seq_wbuf_valid_q;
+  input logic seq_wq_push;
+  input logic seq_wq_pop;
+  input logic [COL_WQ_DEPTH-1:0] seq_wq_valid_q;
   // Bit k: pair-tag stage k holds a pair that will be written back.
   input logic [TAG_STAGES-1:0] seq_tag_writes;
   input logic seq_rd_valid_s0;
   input logic seq_rd_valid_s1;
   input logic seq_rd_valid_s2;
-  input logic seq_rd_pair_row_s0;
-  input logic seq_rd_pair_row_s1;
-  input logic seq_rd_pair_row_s2;
+  // Read pipeline: the word starts or ends its lines, and its level row is
+  // odd.
+  input logic seq_rd_line_start_s0;
+  input logic seq_rd_line_start_s1;
+  input logic seq_rd_line_end_s0;
+  input logic seq_rd_line_end_s1;
+  input logic seq_rd_line_end_s2;
+  input logic seq_rd_odd_row_s0;
+  input logic seq_rd_odd_row_s1;
+  input logic seq_rd_odd_row_s2;
   input logic seq_col_pass_q;
   input logic seq_last_level;
   // Bit k: pair-tag stage k (s0 .. s4) holds a pair whose lo or hi is a beat.
@@ -185,13 +205,22 @@ module arbor_dwt_seq_chk (
 
   // Every credit taken and not yet handed to the output unit is held for a
   // beat still in the pipeline (the specification, section Flow control and
-  // credits): a column-pass read of a pair row makes 3 beats below the last
-  // level and 4 at it, its even sample 1 or 2 and its odd sample 2. In the
-  // sample stage the even sample has entered the pair tags, the odd one's
-  // beats are still to come.
-  localparam int BEATS_BELOW_LAST = 3;
-  localparam int BEATS_AT_LAST = 4;
-  localparam int ODD_SAMPLE_BEATS = 2;
+  // credits): a row-pass read of word p > 0 completes a pair with its even
+  // sample, the last word another with its odd sample, and a pair makes HL
+  // alone on an even row below the last level, else two beats; a
+  // column-pass read makes none. In the sample stage the even sample has
+  // entered the pair tags, the odd one's beats are still to come.
+  localparam int PAIR_BEATS = 2;
+  localparam int PAIR_BEATS_LL_KEPT = 1;
+
+  function automatic int pair_beats(input logic odd_row);
+    pair_beats = (!odd_row && !seq_last_level) ? PAIR_BEATS_LL_KEPT : PAIR_BEATS;
+  endfunction
+
+  function automatic int read_beats(input logic even_pair, input logic odd_pair,
+                                    input logic odd_row);
+    read_beats = seq_col_pass_q ? 0 : (int'(even_pair) + int'(odd_pair)) * pair_beats(odd_row);
+  endfunction
 
   wire [1:0] chk_beats_sent = 2'(seq_beat_lo_valid) + 2'(seq_beat_hi_valid) + 2'(seq_mark);
   int chk_reserved_q;
@@ -203,15 +232,25 @@ module arbor_dwt_seq_chk (
     end
   end
 
-  int chk_word_beats;
   int chk_tag_beats;
   int chk_pipeline_beats;
-  assign chk_word_beats = !seq_col_pass_q ? 0 : seq_last_level ? BEATS_AT_LAST : BEATS_BELOW_LAST;
   assign chk_tag_beats = $countones({seq_tag_lo_beats, seq_tag_hi_beats});
-  assign chk_pipeline_beats = ((seq_rd_valid_s0 && seq_rd_pair_row_s0) ? chk_word_beats : 0)
-      + ((seq_rd_valid_s1 && seq_rd_pair_row_s1) ? chk_word_beats : 0)
-      + ((seq_rd_valid_s2 && seq_rd_pair_row_s2 && seq_col_pass_q) ? ODD_SAMPLE_BEATS : 0)
-      + chk_tag_beats + int'(seq_mark);
+  assign chk_pipeline_beats = (seq_rd_valid_s0 ? read_beats(
+      !seq_rd_line_start_s0, seq_rd_line_end_s0, seq_rd_odd_row_s0
+  ) : 0) + (seq_rd_valid_s1 ? read_beats(
+      !seq_rd_line_start_s1, seq_rd_line_end_s1, seq_rd_odd_row_s1
+  ) : 0) + (seq_rd_valid_s2 ? read_beats(
+      1'b0, seq_rd_line_end_s2, seq_rd_odd_row_s2
+  ) : 0) + chk_tag_beats + int'(seq_mark);
+
+  a_column_read_makes_no_beat :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      seq_rd_issue && seq_col_pass_q |-> seq_rd_beats == 3'd0)
+  else $error("column-pass read reserved %0d beats", seq_rd_beats);
+
+  a_no_beat_in_column_pass :
+  assert property (@(posedge clk) disable iff (!rst_n) seq_any_beat |-> !seq_col_pass_q)
+  else $error("beat tagged in a column pass");
 
   a_reserved_in_pipeline :
   assert property (@(posedge clk) disable iff (!rst_n) chk_reserved_q == chk_pipeline_beats)
@@ -259,20 +298,60 @@ module arbor_dwt_seq_chk (
       seq_wbuf_valid_q && seq_wr_now |-> seq_read_slot_q)
   else $error("write-back while the one-entry write buffer is full");
 
+  // The column pass's write queue: two words pushed only where two entries
+  // are free, pushes only in write slots (pops come in read slots, so the
+  // two never meet), and the queue in use only in a column pass or its
+  // drain.
+  a_write_queue_no_overflow :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      seq_wq_push |-> !seq_wq_valid_q[COL_WQ_DEPTH-2])
+  else
+    $error(
+        "two words pushed into the write queue with %0d of %0d entries taken",
+        $countones(
+            seq_wq_valid_q
+        ),
+        COL_WQ_DEPTH
+    );
+
+  a_write_queue_push_in_write_slot :
+  assert property (@(posedge clk) disable iff (!rst_n) seq_wq_push |-> !seq_read_slot_q)
+  else $error("write queue pushed in a read slot, where it may pop");
+
+  a_write_queue_pop_in_read_slot :
+  assert property (@(posedge clk) disable iff (!rst_n) seq_wq_pop |-> seq_read_slot_q)
+  else $error("write queue popped outside a read slot");
+
+  a_write_queue_thermometer :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ((seq_wq_valid_q + 1'b1) & seq_wq_valid_q) == '0)
+  else $error("write queue valid bits %b are not a thermometer", seq_wq_valid_q);
+
+  a_write_queue_only_in_column_pass :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      seq_wq_push || seq_wq_valid_q[0] |-> seq_col_pass_q)
+  else $error("write queue in use outside a column pass");
+
+  a_row_writes_only_in_row_pass :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      seq_wr_now || seq_wbuf_valid_q |-> !seq_col_pass_q)
+  else $error("row-pass write-back in a column pass");
+
   a_one_sample_per_cycle :
   assert property (@(posedge clk) disable iff (!rst_n) !(seq_rd_valid_s1 && seq_rd_valid_s2))
   else $error("reads closer than two cycles: even and odd samples collide");
 
   a_no_beat_outside_passes :
   assert property (@(posedge clk) disable iff (!rst_n)
-      seq_any_beat |-> (seq_phase == PHASE_COL) || (seq_phase == PHASE_DRAIN))
-  else $error("beat outside a column pass or its drain");
+      seq_any_beat |-> (seq_phase == PHASE_ROW) || (seq_phase == PHASE_DRAIN))
+  else $error("beat outside a row pass or its drain");
 
   // Pass barrier (the specification, section Port schedule): the first read
   // of a pass is decided only when no write of the previous pass is still
-  // pending: none in the write buffer, none presented by the engines, none in
-  // the pair tags, and no read whose pairs are still to come. A write on the
-  // port now is performed at this edge, before the read reaches the port.
+  // pending: none in the write buffer or the write queue, none presented by
+  // the engines, none in the pair tags, and no read whose pairs are still to
+  // come. A write on the port now is performed at this edge, before the read
+  // reaches the port.
   logic chk_pass_unread_q;  // no read issued yet in this pass, or not in a pass
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -284,8 +363,8 @@ module arbor_dwt_seq_chk (
     end
   end
 
-  wire seq_write_pending = seq_wbuf_valid_q || seq_wr_now || (seq_tag_writes != '0)
-      || seq_rd_valid_s0 || seq_rd_valid_s1 || seq_rd_valid_s2;
+  wire seq_write_pending = seq_wbuf_valid_q || seq_wr_now || seq_wq_push || seq_wq_valid_q[0]
+      || (seq_tag_writes != '0) || seq_rd_valid_s0 || seq_rd_valid_s1 || seq_rd_valid_s2;
 
   a_pass_starts_after_writes :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -324,6 +403,9 @@ bind arbor_dwt_seq arbor_dwt_seq_chk #(
     .seq_mem_we(seq_mem_we),
     .seq_wr_now(seq_wr_now),
     .seq_wbuf_valid_q(seq_wbuf_valid_q),
+    .seq_wq_push(seq_wq_push),
+    .seq_wq_pop(seq_wq_pop),
+    .seq_wq_valid_q(seq_wq_valid_q),
     .seq_tag_writes({
       seq_pair_tag_s3[PT_VALID] & seq_pair_tag_s3[PT_WRITE],
       seq_pair_tag_s2[PT_VALID] & seq_pair_tag_s2[PT_WRITE],
@@ -333,9 +415,14 @@ bind arbor_dwt_seq arbor_dwt_seq_chk #(
     .seq_rd_valid_s0(seq_rd_valid_s0),
     .seq_rd_valid_s1(seq_rd_valid_s1),
     .seq_rd_valid_s2(seq_rd_valid_s2),
-    .seq_rd_pair_row_s0(seq_rd_pair_row_s0),
-    .seq_rd_pair_row_s1(seq_rd_pair_row_s1),
-    .seq_rd_pair_row_s2(seq_rd_pair_row_s2),
+    .seq_rd_line_start_s0(seq_rd_line_start_s0),
+    .seq_rd_line_start_s1(seq_rd_line_start_s1),
+    .seq_rd_line_end_s0(seq_rd_line_end_s0),
+    .seq_rd_line_end_s1(seq_rd_line_end_s1),
+    .seq_rd_line_end_s2(seq_rd_line_end_s2),
+    .seq_rd_odd_row_s0(seq_rd_row_s0[0]),
+    .seq_rd_odd_row_s1(seq_rd_row_s1[0]),
+    .seq_rd_odd_row_s2(seq_rd_row_s2[0]),
     .seq_col_pass_q(seq_col_pass_q),
     .seq_last_level(seq_last_level),
     .seq_tag_lo_beats({
