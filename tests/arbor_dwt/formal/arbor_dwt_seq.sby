@@ -1,7 +1,7 @@
 # Sequencer control properties, proved unbounded by k-induction at MAX_TILE 8
-# with LEVELS_MAX 2 (a column-pass read reserves 3 beats below the last level
-# and 4 at it, so both credit sizes occur) and at the defaults; the cover task
-# shows the properties' cases are reachable.
+# with LEVELS_MAX 2 (a row-pass read reserves 1 or 2 beats on an even row
+# below the last level and 2 or 4 otherwise, so every credit size occurs) and
+# at the defaults; the cover task shows the properties' cases are reachable.
 [tasks]
 prove_tile8 tile8 prove
 prove_tile64 tile64 prove

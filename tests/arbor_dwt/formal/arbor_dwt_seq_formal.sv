@@ -1,7 +1,8 @@
 // Formal harness of the sequencer: tile FSM legal, output credits within the
-// credit pool and never overspent, port access only while owned and in its
-// slot, marker never with a beat. The configuration, ingest and output units
-// are free inputs held to their obligations in the specification.
+// credit pool and never overspent, column-pass reads without beats, port
+// access only while owned and in its slot, marker never with a beat. The
+// configuration, ingest and output units are free inputs held to their
+// obligations in the specification.
 
 module arbor_dwt_seq_formal (
     clk,
@@ -216,9 +217,10 @@ module arbor_dwt_seq_formal (
 
   // ---------------------------------------------------------------------------
   // Credit bookkeeping: credits taken and not yet turned into beats, and the
-  // beats the read pipeline and the pair tags still hold. A column-pass read
-  // of a pair row makes 3 beats (4 at the last level): its even sample 1 or
-  // 2, its odd sample 2; a marker makes 1.
+  // beats the read pipeline and the pair tags still hold. A row-pass read of
+  // word p > 0 completes a pair with its even sample, the last word another
+  // with its odd sample; a pair makes 1 beat (HL) on an even row below the
+  // last level, else 2; a column-pass read makes none; a marker makes 1.
   // ---------------------------------------------------------------------------
   localparam integer PT_VALID = 0;
   localparam integer PT_LO_BEAT = 3;
@@ -245,12 +247,41 @@ module arbor_dwt_seq_formal (
   wire [BEATS_W-1:0] tag_beats_s2 = tag_beats(dut.seq_pair_tag_s2[PT_HI_BEAT:0]);
   wire [BEATS_W-1:0] tag_beats_s3 = tag_beats(dut.seq_pair_tag_s3[PT_HI_BEAT:0]);
   wire [BEATS_W-1:0] tag_beats_s4 = tag_beats(dut.seq_pair_tag_s4[PT_HI_BEAT:0]);
-  wire [BEATS_W-1:0] word_beats = !dut.seq_col_pass_q ? {BEATS_W{1'b0}}
-      : dut.seq_last_level ? 4 : 3;
-  wire [BEATS_W-1:0] beats_in_pipeline =
-      ((dut.seq_rd_valid_s0 && dut.seq_rd_pair_row_s0) ? word_beats : {BEATS_W{1'b0}})
-      + ((dut.seq_rd_valid_s1 && dut.seq_rd_pair_row_s1) ? word_beats : {BEATS_W{1'b0}})
-      + ((dut.seq_rd_valid_s2 && dut.seq_rd_pair_row_s2 && dut.seq_col_pass_q) ? 2 : 0)
+  function [BEATS_W-1:0] read_beats;
+    input valid;
+    input even_pair;  // the even sample completes a pair
+    input odd_pair;  // the odd sample completes a pair
+    input one_beat;  // a pair makes HL alone
+    input col_pass;
+    reg [BEATS_W-1:0] pair_beats;
+    begin
+      pair_beats = one_beat ? 1 : 2;
+      read_beats = (!valid || col_pass) ? {BEATS_W{1'b0}}
+          : (even_pair ? pair_beats : {BEATS_W{1'b0}}) + (odd_pair ? pair_beats : {BEATS_W{1'b0}});
+    end
+  endfunction
+
+  wire one_beat_s0 = !dut.seq_rd_row_s0[0] && !dut.seq_last_level;
+  wire one_beat_s1 = !dut.seq_rd_row_s1[0] && !dut.seq_last_level;
+  wire one_beat_s2 = !dut.seq_rd_row_s2[0] && !dut.seq_last_level;
+  wire [BEATS_W-1:0] read_beats_s0 = read_beats(
+      dut.seq_rd_valid_s0,
+      !dut.seq_rd_line_start_s0,
+      dut.seq_rd_line_end_s0,
+      one_beat_s0,
+      dut.seq_col_pass_q
+  );
+  wire [BEATS_W-1:0] read_beats_s1 = read_beats(
+      dut.seq_rd_valid_s1,
+      !dut.seq_rd_line_start_s1,
+      dut.seq_rd_line_end_s1,
+      one_beat_s1,
+      dut.seq_col_pass_q
+  );
+  wire [BEATS_W-1:0] read_beats_s2 = read_beats(
+      dut.seq_rd_valid_s2, 1'b0, dut.seq_rd_line_end_s2, one_beat_s2, dut.seq_col_pass_q
+  );
+  wire [BEATS_W-1:0] beats_in_pipeline = read_beats_s0 + read_beats_s1 + read_beats_s2
       + tag_beats_s0 + tag_beats_s1 + tag_beats_s2 + tag_beats_s3 + tag_beats_s4
       + {{(BEATS_W - 1) {1'b0}}, seq_mark};
 
@@ -313,14 +344,19 @@ module arbor_dwt_seq_formal (
   seq_write_in_write_slot :
   assert property (@(posedge clk) !(seq_mem_ce && seq_mem_we) || !dut.seq_read_slot_q);
 
+  // Column-pass reads reserve no credit.
+  seq_column_read_no_beat :
+  assert property (@(posedge clk) !(dut.seq_rd_issue && dut.seq_col_pass_q)
+      || (dut.seq_rd_beats == 3'd0));
+
   // The abort marker never shares a cycle with a beat.
   seq_mark_without_beat :
   assert property (@(posedge clk) !seq_mark || !(seq_beat_lo_valid || seq_beat_hi_valid));
 
   // ---------------------------------------------------------------------------
   // Reachability, so that the proof cannot pass vacuously: a marker, a write
-  // on the port, a last-level column-pass read reserving its 4 credits, and
-  // a beat in a cycle that returns a credit.
+  // on the port, a row-pass read of the last word of an odd row reserving
+  // its 4 credits, and a beat in a cycle that returns a credit.
   // ---------------------------------------------------------------------------
   cover property (@(posedge clk) seq_mark);
   cover property (@(posedge clk) seq_mem_ce && seq_mem_we);
