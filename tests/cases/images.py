@@ -110,7 +110,11 @@ def worst_case_target(width, height, level):
 def worst_case_weights(width, height, level, band):
     """(vertical, horizontal) equivalent filters of the target coefficient of
     (level, band); its weight on pixel (r, c) is vertical[r] * horizontal[c]
-    scaled by 2^(2 IMPULSE_BITS). HL is horizontally high, vertically low."""
+    scaled by 2^(2 IMPULSE_BITS). HL is horizontally high, vertically low.
+    The linear filter of a level is separable, so these weights, and the
+    sign patterns built on them, are the same whichever pass of a level
+    comes first; only the floors of the integer lifting depend on the order
+    (columns then rows), and the tests measure the patterns on the model."""
     horizontal_high = band in (BAND_HL, BAND_HH)
     vertical_high = band in (BAND_LH, BAND_HH)
     vertical = equivalent_filter_1d(height, level, vertical_high)

@@ -290,7 +290,7 @@ def dwt53_forward_trace(array, levels):
 
     subbands: {(level, band): array}, LL only for the last level.
     intermediates: {(level, name): array} for every value a level writes,
-    name in "row_low", "row_high" (row pass) and "LL" (every level's LL).
+    name in "col_low", "col_high" (column pass) and "LL" (every level's LL).
     """
     current = np.asarray(array, dtype=np.int64)
     if current.ndim != 2:
@@ -303,16 +303,18 @@ def dwt53_forward_trace(array, levels):
     subbands = {}
     intermediates = {}
     for level in range(1, levels + 1):
-        # Row pass: every row is a line; L to the even, H to the odd columns.
-        row_low, row_high = lift53_forward_1d(current, axis=1)
-        # Column pass: even (low) columns give LL and LH, odd ones HL and HH.
-        ll, lh = lift53_forward_1d(row_low, axis=0)
-        hl, hh = lift53_forward_1d(row_high, axis=0)
+        # Column pass (JPEG 2000 Part 1, annex F, VER_SD): every column is a
+        # line; L to the even, H to the odd rows.
+        col_low, col_high = lift53_forward_1d(current, axis=0)
+        # Row pass (HOR_SD): vertically low rows give LL and HL, vertically
+        # high rows LH and HH.
+        ll, hl = lift53_forward_1d(col_low, axis=1)
+        lh, hh = lift53_forward_1d(col_high, axis=1)
         subbands[(level, BAND_HL)] = hl
         subbands[(level, BAND_LH)] = lh
         subbands[(level, BAND_HH)] = hh
-        intermediates[(level, "row_low")] = row_low
-        intermediates[(level, "row_high")] = row_high
+        intermediates[(level, "col_low")] = col_low
+        intermediates[(level, "col_high")] = col_high
         intermediates[(level, "LL")] = ll
         current = ll
     subbands[(levels, BAND_LL)] = current
@@ -320,19 +322,21 @@ def dwt53_forward_trace(array, levels):
 
 
 def dwt53_forward_2d(array, levels):
-    """Forward 2-D 5/3 DWT: {(level, band): array}, rows then columns per level,
-    level k+1 on the LL of level k, LL kept for the last level only."""
+    """Forward 2-D 5/3 DWT: {(level, band): array}, columns then rows per level
+    (annex F, 2D_SD), level k+1 on the LL of level k, LL kept for the last
+    level only."""
     subbands, _ = dwt53_forward_trace(array, levels)
     return subbands
 
 
 def dwt53_inverse_2d(subbands, levels, shape):
-    """Inverse of dwt53_forward_2d: columns then rows, from the last level down."""
+    """Inverse of dwt53_forward_2d (annex F, 2D_SR): rows then columns, from
+    the last level down."""
     current = np.asarray(subbands[(levels, BAND_LL)], dtype=np.int64)
     for level in range(levels, 0, -1):
-        row_low = lift53_inverse_1d(current, subbands[(level, BAND_LH)], axis=0)
-        row_high = lift53_inverse_1d(subbands[(level, BAND_HL)], subbands[(level, BAND_HH)], axis=0)
-        current = lift53_inverse_1d(row_low, row_high, axis=1)
+        col_low = lift53_inverse_1d(current, subbands[(level, BAND_HL)], axis=1)
+        col_high = lift53_inverse_1d(subbands[(level, BAND_LH)], subbands[(level, BAND_HH)], axis=1)
+        current = lift53_inverse_1d(col_low, col_high, axis=0)
     if current.shape != tuple(shape):
         raise ValueError(f"subbands rebuild a {current.shape} array, expected {tuple(shape)}")
     return current
@@ -346,18 +350,19 @@ def dwt53_inverse_2d(subbands, levels, shape):
 def level_bounds(pix_w, levels):
     """Per-level bounds of the specification's table, section Coefficient width.
 
-    {(level, name): Fraction} with name "input", "row_low", "row_high", "LL",
+    {(level, name): Fraction} with name "input", "col_low", "col_high", "LL",
     "HL", "LH", "HH"; M_1 = 2^PIX_W - 1 and M_(k+1) = the LL bound of level k.
+    HL is the row H of a column-L row, LH the row L of a column-H row.
     """
     bounds = {}
     bound_in = Fraction(2**pix_w - 1)
     for level in range(1, levels + 1):
         bounds[(level, "input")] = bound_in
-        bounds[(level, "row_low")] = Fraction(3, 2) * bound_in + Fraction(3, 4)
-        bounds[(level, "row_high")] = 2 * bound_in
+        bounds[(level, "col_low")] = Fraction(3, 2) * bound_in + Fraction(3, 4)
+        bounds[(level, "col_high")] = 2 * bound_in
         bounds[(level, "LL")] = Fraction(9, 4) * bound_in + Fraction(15, 8)
-        bounds[(level, "HL")] = 3 * bound_in + Fraction(3, 4)
-        bounds[(level, "LH")] = 3 * bound_in + Fraction(3, 2)
+        bounds[(level, "HL")] = 3 * bound_in + Fraction(3, 2)
+        bounds[(level, "LH")] = 3 * bound_in + Fraction(3, 4)
         bounds[(level, "HH")] = 4 * bound_in
         bound_in = bounds[(level, "LL")]
     return bounds
@@ -369,7 +374,7 @@ def max_abs_coefficient(beats):
 
 
 def max_abs_value(pixels, cfg, params):
-    """Largest |value| the tile's transform stores: level-1 inputs, row-pass
+    """Largest |value| the tile's transform stores: level-1 inputs, column-pass
     outputs and every subband (intermediate LL included), over all lanes."""
     largest = 0
     for lane in components(pixels, cfg, params):
@@ -390,24 +395,24 @@ def subband_shape(cfg, level):
 
 
 def emission_order(cfg):
-    """(level, band, row, col) of every beat, in the specification's emission order."""
+    """(level, band, row, col) of every beat, in the specification's emission
+    order: level by level, each in the order its row pass produces them."""
     order = []
     for level in range(1, cfg.levels + 1):
         level_width = cfg.width >> (level - 1)
         level_height = cfg.height >> (level - 1)
-        for group in range(level_width // 4):
-            for row in range(level_height // 2):
-                for context in range(4):
-                    col = 2 * group + (context >> 1)
-                    if context % 2 == 0:
-                        # Even (row-low) column: LL at the last level, then LH.
-                        if level == cfg.levels:
-                            order.append((level, BAND_LL, row, col))
-                        order.append((level, BAND_LH, row, col))
-                    else:
-                        # Odd (row-high) column: HL, then HH.
-                        order.append((level, BAND_HL, row, col))
-                        order.append((level, BAND_HH, row, col))
+        for level_row in range(level_height):
+            row = level_row >> 1
+            for col in range(level_width // 2):
+                if level_row % 2 == 0:
+                    # Vertically low row: LL at the last level, then HL.
+                    if level == cfg.levels:
+                        order.append((level, BAND_LL, row, col))
+                    order.append((level, BAND_HL, row, col))
+                else:
+                    # Vertically high row: LH, then HH.
+                    order.append((level, BAND_LH, row, col))
+                    order.append((level, BAND_HH, row, col))
     return order
 
 

@@ -172,20 +172,20 @@ def scalar_lift(line):
 def in_place_reference(array, levels):
     """The transform as the tile memory performs it (specification, sections
     Lifting and Tile memory): level k works at physical positions
-    (i << (k-1), j << (k-1)); a row pass then a column pass, in place."""
+    (i << (k-1), j << (k-1)); a column pass then a row pass, in place."""
     height, width = array.shape
     memory = [[int(value) for value in row] for row in array]
     for level in range(1, levels + 1):
         step = 1 << (level - 1)
         level_width, level_height = width >> (level - 1), height >> (level - 1)
-        for i in range(level_height):
-            line = scalar_lift([memory[i * step][j * step] for j in range(level_width)])
-            for j in range(level_width):
-                memory[i * step][j * step] = line[j]
         for j in range(level_width):
             line = scalar_lift([memory[i * step][j * step] for i in range(level_height)])
             for i in range(level_height):
                 memory[i * step][j * step] = line[i]
+        for i in range(level_height):
+            line = scalar_lift([memory[i * step][j * step] for j in range(level_width)])
+            for j in range(level_width):
+                memory[i * step][j * step] = line[j]
     subbands = {}
     for level in range(1, levels + 1):
         step = 1 << (level - 1)
@@ -249,6 +249,158 @@ def test_horizontal_edge_is_horizontally_high():
     assert (subbands[(1, BAND_HL)] == -200).all()
     assert not subbands[(1, BAND_LH)].any()
     assert not subbands[(1, BAND_HH)].any()
+
+
+def smallest_example_pixels():
+    """The specification's smallest example (section Lifting): an 8 x 8 GRAY
+    tile, signed input, sample (0, 0) = 2 and every other sample 0."""
+    pixels = np.zeros((8, 8, 3), dtype=np.int64)
+    pixels[0, 0, 0] = 2
+    return pixels
+
+
+SMALLEST_EXAMPLE_CFG = TileConfig(8, 8, 1, signed=True, rct=False, gray=True)
+
+
+def test_spec_smallest_example_columns_then_rows():
+    # Values typed from the specification: the column pass gives L = 2 in
+    # row 0 and H = -1 in row 1 of column 0; the row pass then gives
+    # LL(0,0) = 2, HL(0,0) = -1, LH(0,0) = 0, HH(0,0) = 1, every other
+    # coefficient 0. (Rows first would give HL(0,0) = 0 and LH(0,0) = -1.)
+    params = Params()
+    pixels = smallest_example_pixels()
+    lane = components(pixels, SMALLEST_EXAMPLE_CFG, params)[0]
+    assert int(lane[0, 0]) == 2 and int(np.abs(lane).sum()) == 2
+    subbands, intermediates = dwt53_forward_trace(lane, 1)
+    col_low, col_high = intermediates[(1, "col_low")], intermediates[(1, "col_high")]
+    assert int(col_low[0, 0]) == 2 and int(col_high[0, 0]) == -1
+    assert int(np.abs(col_low).sum()) == 2 and int(np.abs(col_high).sum()) == 1
+    want = {BAND_LL: 2, BAND_HL: -1, BAND_LH: 0, BAND_HH: 1}
+    beats = expected_beats(pixels, SMALLEST_EXAMPLE_CFG, params)
+    assert len(beats) == 64
+    for beat in beats:
+        assert beat.lanes == LANES_GRAY and beat.data[1:] == (0, 0) and beat.level == 1
+        value = want[beat.band] if (beat.row, beat.col) == (0, 0) else 0
+        assert beat.data[0] == value, (BAND_NAMES[beat.band], beat.row, beat.col)
+    # The first row pass row is row 0 (vertically low): LL(0,n), HL(0,n) pairs.
+    assert [(beat.band, beat.row, beat.col, beat.data[0]) for beat in beats[:4]] == [
+        (BAND_LL, 0, 0, 2),
+        (BAND_HL, 0, 0, -1),
+        (BAND_LL, 0, 1, 0),
+        (BAND_HL, 0, 1, 0),
+    ]
+    # Row 1 (vertically high) follows: LH(0,n), HH(0,n).
+    assert [(beat.band, beat.row, beat.col, beat.data[0]) for beat in beats[8:10]] == [
+        (BAND_LH, 0, 0, 0),
+        (BAND_HH, 0, 0, 1),
+    ]
+    assert np.array_equal(reconstruct(beats, SMALLEST_EXAMPLE_CFG, params), pixels)
+
+
+def _pse(index, length):
+    """Periodic symmetric extension of JPEG 2000 Part 1, annex F (PSE_O) for a
+    line of `length` samples starting at coordinate 0."""
+    period = 2 * (length - 1)
+    folded = index % period
+    return min(folded, period - folded)
+
+
+def _standard_1d_sr(interleaved):
+    """1D_SR of annex F for the reversible 5/3 filter, written from the
+    standard's equations on the interleaved signal Y (low samples at even,
+    high samples at odd coordinates), i0 = 0, i1 = N:
+    X(2n)   = Y(2n)   - floor((Y(2n-1) + Y(2n+1) + 2) / 4),  0 <= n < N/2 + 1
+    X(2n+1) = Y(2n+1) + floor((X(2n) + X(2n+2)) / 2),        0 <= n < N/2
+    with Y extended by PSE over the coordinates the steps read."""
+    length = len(interleaved)
+    if length == 1:
+        return [interleaved[0]]
+    extended = {index: int(interleaved[_pse(index, length)]) for index in range(-1, length + 2)}
+    out = {}
+    for n in range(0, length // 2 + 1):
+        low = extended[2 * n]
+        out[2 * n] = low - (extended[2 * n - 1] + extended[2 * n + 1] + 2) // 4
+    for n in range(0, length // 2):
+        out[2 * n + 1] = extended[2 * n + 1] + (out[2 * n] + out[2 * n + 2]) // 2
+    return [out[index] for index in range(length)]
+
+
+def standard_inverse_2d(subbands, levels, shape):
+    """2D_SR of annex F, independent of the model's inverse: per level from
+    the last, 2D_INTERLEAVE, then HOR_SR (every row), then VER_SR (every
+    column)."""
+    height, width = shape
+    current = [[int(value) for value in row] for row in subbands[(levels, BAND_LL)]]
+    for level in range(levels, 0, -1):
+        rows, cols = height >> (level - 1), width >> (level - 1)
+        grid = [[0] * cols for _ in range(rows)]
+        parts = {
+            (0, 0): current,
+            (0, 1): subbands[(level, BAND_HL)],
+            (1, 0): subbands[(level, BAND_LH)],
+            (1, 1): subbands[(level, BAND_HH)],
+        }
+        for (row_offset, col_offset), band in parts.items():
+            for m in range(rows // 2):
+                for n in range(cols // 2):
+                    grid[2 * m + row_offset][2 * n + col_offset] = int(band[m][n])
+        for i in range(rows):
+            grid[i] = _standard_1d_sr(grid[i])
+        for j in range(cols):
+            column = _standard_1d_sr([grid[i][j] for i in range(rows)])
+            for i in range(rows):
+                grid[i][j] = column[i]
+        current = grid
+    return np.array(current, dtype=np.int64)
+
+
+def test_standard_inverse_rebuilds_smallest_example():
+    params = Params()
+    pixels = smallest_example_pixels()
+    beats = expected_beats(pixels, SMALLEST_EXAMPLE_CFG, params)
+    subbands = {}
+    for band in (BAND_LL, BAND_HL, BAND_LH, BAND_HH):
+        subbands[(1, band)] = np.zeros((4, 4), dtype=np.int64)
+    for beat in beats:
+        subbands[(beat.level, beat.band)][beat.row, beat.col] = beat.data[0]
+    rebuilt = standard_inverse_2d(subbands, 1, (8, 8))
+    assert np.array_equal(rebuilt, components(pixels, SMALLEST_EXAMPLE_CFG, params)[0])
+
+
+@pytest.mark.parametrize("width, height, levels", [(8, 8, 2), (16, 32, 3), (64, 64, 3), (64, 8, 1)])
+def test_standard_inverse_rebuilds_model_coefficients(width, height, levels):
+    rng = np.random.default_rng(0x5D + width + 3 * height + levels)
+    for magnitude in (1, 255, 4095):
+        array = rng.integers(-magnitude, magnitude + 1, size=(height, width))
+        subbands = dwt53_forward_2d(array, levels)
+        assert np.array_equal(standard_inverse_2d(subbands, levels, array.shape), array)
+
+
+def test_model_inverse_is_the_standard_inverse():
+    # On arbitrary subbands (not only a forward transform's), the model's own
+    # inverse is 2D_SR: rows first, then columns, level by level.
+    rng = np.random.default_rng(0x25D)
+    for width, height, levels in ((8, 8, 1), (16, 8, 2), (32, 64, 3)):
+        subbands = {}
+        for level in range(1, levels + 1):
+            for band in (BAND_HL, BAND_LH, BAND_HH):
+                subbands[(level, band)] = rng.integers(-3000, 3001, size=(height >> level, width >> level))
+        subbands[(levels, BAND_LL)] = rng.integers(-3000, 3001, size=(height >> levels, width >> levels))
+        model = dwt53_inverse_2d(subbands, levels, (height, width))
+        assert np.array_equal(model, standard_inverse_2d(subbands, levels, (height, width)))
+
+
+def test_standard_inverse_detects_rows_first():
+    # Negative control: a rows-first forward transform is not undone by the
+    # standard's inverse, so the check above can tell the two orders apart.
+    array = np.zeros((8, 8), dtype=np.int64)
+    array[0, 0] = 2
+    row_low, row_high = lift53_forward_1d(array, axis=1)
+    ll, lh = lift53_forward_1d(row_low, axis=0)
+    hl, hh = lift53_forward_1d(row_high, axis=0)
+    rows_first = {(1, BAND_LL): ll, (1, BAND_HL): hl, (1, BAND_LH): lh, (1, BAND_HH): hh}
+    assert (int(hl[0, 0]), int(lh[0, 0])) == (0, -1)
+    assert not np.array_equal(standard_inverse_2d(rows_first, 1, array.shape), array)
 
 
 # ---------------------------------------------------------------------------
@@ -392,23 +544,23 @@ def test_reconstruct_rejects_incomplete_or_foreign_beats():
 
 def test_spec_example_16x16_two_levels():
     order = emission_order(TileConfig(16, 16, 2))
-    assert order[:7] == [
-        (1, BAND_LH, 0, 0),
-        (1, BAND_HL, 0, 0),
-        (1, BAND_HH, 0, 0),
-        (1, BAND_LH, 0, 1),
-        (1, BAND_HL, 0, 1),
-        (1, BAND_HH, 0, 1),
-        (1, BAND_LH, 1, 0),
-    ]
+    # Level 1, row pass row 0 (vertically low, not the last level): HL only.
+    assert order[:8] == [(1, BAND_HL, 0, col) for col in range(8)]
+    # Row 1 (vertically high): LH(0,0), HH(0,0), LH(0,1), HH(0,1), .. HH(0,7).
+    assert order[8:24] == [(1, band, 0, col) for col in range(8) for band in (BAND_LH, BAND_HH)]
+    assert order[24] == (1, BAND_HL, 1, 0)
     # Level 1 sends its three detail bands of 8 x 8 each: 192 beats.
-    assert order[192:198] == [
+    assert order[192:202] == [
         (2, BAND_LL, 0, 0),
-        (2, BAND_LH, 0, 0),
         (2, BAND_HL, 0, 0),
-        (2, BAND_HH, 0, 0),
         (2, BAND_LL, 0, 1),
-        (2, BAND_LH, 0, 1),
+        (2, BAND_HL, 0, 1),
+        (2, BAND_LL, 0, 2),
+        (2, BAND_HL, 0, 2),
+        (2, BAND_LL, 0, 3),
+        (2, BAND_HL, 0, 3),
+        (2, BAND_LH, 0, 0),
+        (2, BAND_HH, 0, 0),
     ]
 
 
@@ -429,11 +581,59 @@ def test_order_properties_every_legal_size(cfg):
         assert 0 <= row < cfg.height >> level and 0 <= col < cfg.width >> level
     last_level = cfg.levels
     assert order[-1] == (last_level, BAND_HH, (cfg.height >> last_level) - 1, (cfg.width >> last_level) - 1)
-    # Column groups of four: within a level, subband columns 2g and 2g+1
-    # finish every row before group g+1 starts.
+    # Row pass order: within a level, level row i = 2 row + (1 for LH, HH)
+    # never decreases, and inside a level row the columns run left to right.
     for level in range(1, cfg.levels + 1):
-        groups = [col // 2 for lvl, _, _, col in order if lvl == level]
-        assert groups == sorted(groups)
+        entries = [(row, band, col) for lvl, band, row, col in order if lvl == level]
+        level_rows = [2 * row + (band in (BAND_LH, BAND_HH)) for row, band, _ in entries]
+        assert level_rows == sorted(level_rows)
+        for level_row in set(level_rows):
+            cols = [col for (_, _, col), i in zip(entries, level_rows) if i == level_row]
+            assert cols == sorted(cols)
+            assert len(cols) == (cfg.width >> level) * (2 if level_row % 2 or level == cfg.levels else 1)
+
+
+def row_pass_reads(cfg):
+    """Beats of every row-pass read, derived from the specification's port
+    schedule and engine rule (sections Port schedule, Lifting engine, Flow
+    control and credits): rows in order, words p in order; the engine returns
+    pair n on sample 2n+2, the last pair on sample W_k-1, so word p > 0
+    completes pair p-1 and the last word also the last pair; an even row
+    gives (LL, HL), LL a beat at the last level only, an odd row (LH, HH).
+    Returns [(level, take, beats of that read)]."""
+    reads = []
+    for level in range(1, cfg.levels + 1):
+        level_width = cfg.width >> (level - 1)
+        level_height = cfg.height >> (level - 1)
+        words = level_width // 2
+        for level_row in range(level_height):
+            row = level_row >> 1
+            if level_row % 2:
+                bands = (BAND_LH, BAND_HH)
+            elif level == cfg.levels:
+                bands = (BAND_LL, BAND_HL)
+            else:
+                bands = (BAND_HL,)
+            for word in range(words):
+                pairs = [] if word == 0 else [word - 1]
+                if word == words - 1:
+                    pairs.append(words - 1)
+                beats = [(level, band, row, pair) for pair in pairs for band in bands]
+                # The specification's take: 0 for word 0, B for a middle word,
+                # 2B for the last, B = 1 on an even row below the last level.
+                pair_beats = 1 if (level_row % 2 == 0 and level < cfg.levels) else 2
+                take = 0 if word == 0 else (2 * pair_beats if word == words - 1 else pair_beats)
+                reads.append((level, take, beats))
+    return reads
+
+
+@pytest.mark.parametrize("cfg", legal_configs(Params()), ids=config_id)
+def test_row_pass_schedule_gives_emission_order_and_takes(cfg):
+    reads = row_pass_reads(cfg)
+    assert [beat for _, _, beats in reads for beat in beats] == emission_order(cfg)
+    for _, take, beats in reads:
+        # 0, 1, 2 or 4: never above BEATS_PER_READ_MAX = 4.
+        assert take == len(beats) and take in (0, 1, 2, 4)
 
 
 def test_beat_fields():

@@ -127,12 +127,13 @@ async def test_abort_in_passes(dut):
     # ABORT pulse, its level, the phase it is entered from (any when None),
     # beats of the tile to wait for, coef_ready low before the ABORT)
     scenarios = [
-        ("ABORT in ROW(1), UPDATE pending", cfg, changed, PHASE_ROW, 1, None, 0, False),
-        ("ABORT in COL(1) after 40 beats", changed, changed, PHASE_COL, 1, None, 40, False),
-        ("ABORT in the DRAIN after ROW(1)", changed, cfg, PHASE_DRAIN, 1, PHASE_ROW, 0, False),
-        ("ABORT in ROW(2)", cfg, cfg, PHASE_ROW, 2, None, 0, False),
-        ("ABORT in COL(1), coef_ready low", cfg, cfg, PHASE_COL, 1, None, 20, True),
-        ("ABORT in the DRAIN after COL(1)", cfg, cfg, PHASE_DRAIN, 1, PHASE_COL, 100, False),
+        # Each level is a column pass (no beats) then a row pass (the beats).
+        ("ABORT in COL(1), UPDATE pending", cfg, changed, PHASE_COL, 1, None, 0, False),
+        ("ABORT in ROW(1) after 40 beats", changed, changed, PHASE_ROW, 1, None, 40, False),
+        ("ABORT in the DRAIN after COL(1)", changed, cfg, PHASE_DRAIN, 1, PHASE_COL, 0, False),
+        ("ABORT in COL(2)", cfg, cfg, PHASE_COL, 2, None, 0, False),
+        ("ABORT in ROW(1), coef_ready low", cfg, cfg, PHASE_ROW, 1, None, 20, True),
+        ("ABORT in the DRAIN after ROW(1)", cfg, cfg, PHASE_DRAIN, 1, PHASE_ROW, 100, False),
     ]
     segments = []
     for index, (label, tile_cfg, next_cfg, *_) in enumerate(scenarios):
@@ -203,7 +204,7 @@ async def test_abort_on_load_done(dut):
     """ABORT swept over the end of a tile's load, one tile per offset from the
     last pixel to 12 cycles after it: either the ABORT is taken in LOAD (phases
     LOAD, MARK; the marker is the tile's only beat) or the passes have begun
-    (LOAD, ROW, DRAIN, MARK; a prefix of the expected stream, then the marker).
+    (LOAD, COL, DRAIN, MARK; a prefix of the expected stream, then the marker).
     Every offset counts one marker and sets ABORT_DONE, the good tile after it
     is bit-exact, and the sweep shows both outcomes."""
     cfg = TileConfig(16, 16, 2)
@@ -243,12 +244,12 @@ async def test_abort_on_load_done(dut):
             assert tile.received == 1, (
                 f"{swept.label}: ABORT taken in LOAD, yet {tile.received - 1} beats before the marker"
             )
-        elif to_mark == [PHASE_LOAD, PHASE_ROW, PHASE_DRAIN, PHASE_MARK]:
+        elif to_mark == [PHASE_LOAD, PHASE_COL, PHASE_DRAIN, PHASE_MARK]:
             taken = TAKEN_IN_PASSES
         else:
             raise AssertionError(
                 f"{swept.label}: phases {names} from the last pixel to the marker; the tile FSM allows "
-                f"LOAD, MARK (ABORT in LOAD) or LOAD, ROW, DRAIN, MARK (ABORT in the row pass)"
+                f"LOAD, MARK (ABORT in LOAD) or LOAD, COL, DRAIN, MARK (ABORT in the first column pass)"
             )
         outcomes[offset] = taken
         env.log.info(

@@ -9,10 +9,10 @@ from cocotb.triggers import RisingEdge
 from arbor_dwt.model.dwt_model import TileConfig
 from arbor_dwt.tb.apb_regs import (
     CMD_ABORT,
-    PHASE_COL,
     PHASE_DRAIN,
     PHASE_MARK,
     PHASE_NAMES,
+    PHASE_ROW,
     REG_CMD,
     STICKY_ABORT_DONE,
     STICKY_LONG_ERR,
@@ -104,12 +104,13 @@ async def test_long_tile(dut):
 #
 # The sequencer reserves a FIFO entry for every beat a read will create and one
 # for a marker, and issues neither without the credits (the specification,
-# section Flow control and credits). At the last level a column-pass read
-# creates 4 beats, so with coef_ready low 8 reads fill the 32 entries exactly
-# and the next read waits. A marker requested then must wait in MARK until
-# a beat leaves.
+# section Flow control and credits). At the last level a row-pass read
+# creates 2 beats (one pair: LL and HL, or LH and HH), the last word of a row
+# 4 and word 0 none, so a 16-sample row creates 16 beats: with coef_ready low
+# two rows fill the 32 entries exactly and the next read that creates beats
+# waits. A marker requested then must wait in MARK until a beat leaves.
 
-# A tile of one level: its column pass is the last level.
+# A tile of one level: its row pass is the last level.
 FULL_FIFO_SET = TileConfig(16, 16, 1)
 # Cycles coef_ready stays low with the FIFO full and nothing moving: far
 # longer than the pipeline from a read to the FIFO.
@@ -183,7 +184,7 @@ async def check_marker_waits(env, trace, fifo, first, handed, what):
 
 @cocotb.test()
 async def test_marker_abort_fifo_full(dut):
-    """coef_ready low through the column pass of the last level until the FIFO
+    """coef_ready low through the row pass of the last level until the FIFO
     holds 32 beats and a read waits for credits; then ABORT: the marker waits in
     MARK for a credit, no beat is handed over; after coef_ready rises the 32
     beats leave exactly, then the marker; a pending UPDATE applies at the
@@ -201,8 +202,8 @@ async def test_marker_abort_fifo_full(dut):
     env.source.start([tile_segment(pixels, env.pix_w, label)])
 
     full_cycle = await wait_fifo_full(env, fifo, label)
-    assert trace.at(full_cycle) == (PHASE_COL, 1), (
-        f"{label}: FIFO full in {describe_phase(*trace.at(full_cycle))}, expected the column pass COL(1)"
+    assert trace.at(full_cycle) == (PHASE_ROW, 1), (
+        f"{label}: FIFO full in {describe_phase(*trace.at(full_cycle))}, expected the row pass ROW(1)"
     )
     handed = fifo.entered
     assert handed == OUT_FIFO_DEPTH, f"{label}: {handed} beats handed to the output unit, FIFO holds {OUT_FIFO_DEPTH}"
@@ -212,14 +213,14 @@ async def test_marker_abort_fifo_full(dut):
     pulse_cycle = access_cycle + 1
     now = await check_marker_waits(env, trace, fifo, pulse_cycle, handed, label)
     phases = trace.runs(pulse_cycle, now)
-    assert phases == [PHASE_COL, PHASE_DRAIN, PHASE_MARK], (
+    assert phases == [PHASE_ROW, PHASE_DRAIN, PHASE_MARK], (
         f"{label}: phases {[PHASE_NAMES[phase] for phase in phases]} from the ABORT pulse, "
-        f"expected COL, DRAIN (flush), MARK"
+        f"expected ROW, DRAIN (flush), MARK"
     )
     assert not env.monitor.beats, "a beat transferred with coef_ready low"
     env.log.info(
         f"{label}: FIFO full with {handed} beats and no read from cycle {full_cycle - FULL_HOLD_CYCLES}; "
-        f"ABORT pulsed in cycle {pulse_cycle} in COL(1); MARK waited without a credit to cycle {now}"
+        f"ABORT pulsed in cycle {pulse_cycle} in ROW(1); MARK waited without a credit to cycle {now}"
     )
 
     following = env.tile(image(env, "ramp_d", after, seed=191), after, "after the full-FIFO ABORT")

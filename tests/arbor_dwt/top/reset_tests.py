@@ -1,21 +1,21 @@
 """Top-level cocotb tests of arbor-dwt's reset in operation: rst_n in LOAD, in
-the column pass under backpressure, in MARK, DISCARD, BOUND and DRAIN; after
+the row pass under backpressure, in MARK, DISCARD, BOUND and DRAIN; after
 each release the block is idle with reset values and the next programmed
 tile is exact.
 """
 
 import cocotb
 
-from arbor_dwt.model.dwt_model import TileConfig
+from arbor_dwt.model.dwt_model import TileConfig, emission_order
 from arbor_dwt.tb.apb_regs import (
     CMD_ABORT,
     CMD_START,
     PHASE_BOUND,
-    PHASE_COL,
     PHASE_DISCARD,
     PHASE_DRAIN,
     PHASE_IDLE,
     PHASE_MARK,
+    PHASE_ROW,
     REG_CMD,
     STICKY_ALL,
     STICKY_TILE_DONE,
@@ -36,6 +36,10 @@ from arbor_dwt.top.common import (
     wait_for_phase,
     wait_pixels,
 )
+
+# The credit pool: at most this many beats are created and not yet
+# transferred (the specification, section Flow control and credits).
+OUT_CREDITS = 32
 
 # ---------------------------------------------------------------------------
 # Reset in LOAD and in the passes
@@ -74,7 +78,7 @@ async def test_reset_in_load(dut):
 
 @cocotb.test()
 async def test_reset_in_passes(dut):
-    """rst_n during the column pass with beats flowing and coef_ready low: the
+    """rst_n during the row pass with beats flowing and coef_ready low: the
     beats before it are a prefix of the expected stream; after release the
     block is idle with reset values, and the next programmed tile is correct."""
     cut = TileConfig(32, 32, 3)
@@ -85,7 +89,25 @@ async def test_reset_in_passes(dut):
     await wait_beats_of(env, "cut by reset", 50)
     env.sink.hold_low()
     await env.cycles(100)
-    await reset_and_check(env, "reset in COL(1)")
+    # The reset lands in ROW(1). STATUS reads ROW at level 1; and from the
+    # port: only row passes make beats and every beat so far is of level 1,
+    # and the credits let ROW(1) create at most OUT_CREDITS beats beyond
+    # those transferred, too few for its last read, so with coef_ready low
+    # it cannot end before the reset.
+    status = await env.regs.read_status()
+    assert status.busy == 1 and (status.phase, status.level) == (PHASE_ROW, 1), (
+        f"STATUS busy {status.busy} phase {describe_phase(status.phase, status.level)} before the reset, "
+        f"expected ROW(1)"
+    )
+    beats = [beat for _, beat in env.monitor.beats]
+    level_one_beats = sum(1 for entry in emission_order(cut) if entry[0] == 1)
+    assert beats and all(beat.level == 1 and beat.abort == 0 for beat in beats), (
+        f"beats before the reset of levels {sorted({beat.level for beat in beats})}, expected level 1 only"
+    )
+    assert len(beats) + OUT_CREDITS < level_one_beats, (
+        f"bench: {len(beats)} beats transferred, ROW(1) could have created all {level_one_beats} of its beats"
+    )
+    await reset_and_check(env, "reset in ROW(1)")
     env.sink.always_ready()
 
     await env.begin(after)
@@ -218,9 +240,9 @@ async def test_reset_in_bound(dut):
 
 @cocotb.test()
 async def test_reset_in_drain(dut):
-    """rst_n in the DRAIN after the column pass of level 1 (beats flowing, LL
+    """rst_n in the DRAIN after the row pass of level 1 (beats flowing, LL
     words being written), and in the DRAIN that flushes the passes after an
-    ABORT in COL(1): after each release idle with reset values, no marker, and
+    ABORT in ROW(1): after each release idle with reset values, no marker, and
     the next programmed tile is exact."""
     cfg = TileConfig(32, 32, 2)
     changed = with_changes(cfg, rct=False, signed=True)
@@ -229,24 +251,24 @@ async def test_reset_in_drain(dut):
     trace = PhaseTrace(env)
     await run_before_reset(env, cfg, changed, seed=230)
     env.source.start([env.tile(image(env, "noise", changed, seed=231), changed, "cut in the DRAIN")])
-    await reset_in_phase(env, entered(PHASE_DRAIN, 1, after=PHASE_COL), "reset in the DRAIN after COL(1)")
-    await check_next_tile(env, after, 232, "reset in the DRAIN after COL(1)")
+    await reset_in_phase(env, entered(PHASE_DRAIN, 1, after=PHASE_ROW), "reset in the DRAIN after ROW(1)")
+    await check_next_tile(env, after, 232, "reset in the DRAIN after ROW(1)")
 
-    # Enabled and waiting in LOAD with `after` active: a tile aborted in COL(1).
+    # Enabled and waiting in LOAD with `after` active: a tile aborted in ROW(1).
     label = "cut in the flush"
     aborted_pixels = image(env, "noise", after, seed=233)
     env.scoreboard.expect_aborted(env.expected(aborted_pixels, after), label)
     env.source.start([tile_segment(aborted_pixels, env.pix_w, label)])
-    await wait_for_phase(env, entered(PHASE_COL, 1), "column pass of the tile to abort")
+    await wait_for_phase(env, entered(PHASE_ROW, 1), "row pass of the tile to abort")
     accesses_before = len(env.monitor.apb_accesses)
     env.regs.write_nowait(REG_CMD, CMD_ABORT)
-    reset_cycle = await reset_in_phase(env, entered(PHASE_DRAIN, 1, after=PHASE_COL), "reset in the flush")
+    reset_cycle = await reset_in_phase(env, entered(PHASE_DRAIN, 1, after=PHASE_ROW), "reset in the flush")
     access = env.monitor.apb_accesses[accesses_before]
     assert access.write and (access.addr, access.wdata) == (REG_CMD, CMD_ABORT), f"bench: APB access {access}"
     pulse_cycle = access.cycle + 1
-    assert trace.at(pulse_cycle) == (PHASE_COL, 1) and pulse_cycle < reset_cycle <= pulse_cycle + 4, (
+    assert trace.at(pulse_cycle) == (PHASE_ROW, 1) and pulse_cycle < reset_cycle <= pulse_cycle + 4, (
         f"ABORT pulsed in cycle {pulse_cycle} in {describe_phase(*trace.at(pulse_cycle))}, reset in the "
-        f"DRAIN of cycle {reset_cycle}: expected the flush right after an ABORT in COL(1)"
+        f"DRAIN of cycle {reset_cycle}: expected the flush right after an ABORT in ROW(1)"
     )
     assert not markers_after(env, pulse_cycle), "a marker transferred although the reset came in the flush"
     await check_next_tile(env, after, 234, "reset in the flush")

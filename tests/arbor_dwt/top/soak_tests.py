@@ -79,14 +79,14 @@ LOAD_TRIGGER_PIXELS = 40
 # are spread over its pixels before the margin above.
 LOAD_EVENT_SPACING = 12
 
-# The last pixel of a tile starts its load's end; the row pass of level 1 then
-# reads W x H / 2 words, one per read slot, every second cycle, before the
-# column pass creates the first beat (sections Port schedule, Tile FSM). A
-# command that pulses within row1_window() cycles after the last pixel lands
+# The last pixel of a tile starts its load's end; the column pass of level 1
+# then reads W x H / 2 words, one per read slot, every second cycle, before the
+# row pass creates the first beat (sections Port schedule, Tile FSM). A
+# command that pulses within col1_window() cycles after the last pixel lands
 # before any beat of the tile exists.
 
 
-def row1_window(cfg):
+def col1_window(cfg):
     return cfg.width * cfg.height // 2
 
 
@@ -215,7 +215,7 @@ class TileRun:
     beats: int  # beats of the whole tile, W x H
     # Commands that must pulse before the segment's last pixel: (pulse, what).
     before_last_pixel: list = field(default_factory=list)
-    # Commands that must pulse by the end of row1_window(): (pulse, what).
+    # Commands that must pulse by the end of col1_window(): (pulse, what).
     before_first_beat: list = field(default_factory=list)
 
     @property
@@ -467,8 +467,8 @@ class Soak:
                 f"bench: {what} pulsed in cycle {pulse.cycle}, not before the last pixel of {run.label} ({last_pixel})"
             )
         for pulse, what in run.before_first_beat:
-            assert pulse.cycle <= last_pixel + row1_window(run.cfg), (
-                f"bench: {what} pulsed in cycle {pulse.cycle}, later than {row1_window(run.cfg)} cycles after "
+            assert pulse.cycle <= last_pixel + col1_window(run.cfg), (
+                f"bench: {what} pulsed in cycle {pulse.cycle}, later than {col1_window(run.cfg)} cycles after "
                 f"the last pixel of {run.label} ({last_pixel})"
             )
 
@@ -764,7 +764,7 @@ class Soak:
             self.tally[f"shadow {name} write on the last pixel's edge, PENDING set"] += 1
         else:
             if rng.random() < 0.5:
-                delay = rng.randint(0, row1_window(run.cfg) - 32)
+                delay = rng.randint(0, col1_window(run.cfg) - 32)
                 await self.after_last_pixel(run, delay)
                 pulse = await self.change_set(cfg)
                 run.before_first_beat.append((pulse, what))
@@ -816,7 +816,7 @@ class Soak:
             await self.pixels_sent(run)
             await self.at_beats(run, rng.randint(0, run.beats))
         else:
-            await self.after_last_pixel(run, rng.randint(0, 2 * row1_window(run.cfg)))
+            await self.after_last_pixel(run, rng.randint(0, 2 * col1_window(run.cfg)))
         await RisingEdge(self.dut.clk)
         await ReadWrite()
         self.dut.rst_n.value = 0
@@ -829,7 +829,7 @@ class Soak:
         self.previous = None
 
     async def abort_in_load(self, run):
-        """ABORT from the pixel after the first to the end of the row pass of
+        """ABORT from the pixel after the first to the end of the column pass of
         level 1: the marker is the tile's only beat."""
         rng = self.rng
         where = rng.choice(("mid", "mid", "last_pixel", "after_last"))
@@ -842,7 +842,7 @@ class Soak:
             run.segment.release_tail(1)
             self.tally[f"ABORT in the load, in {phase_name(pulse)}"] += 1
             return
-        offset = -1 if where == "last_pixel" else rng.choice((rng.randint(0, 12), rng.randint(0, row1_window(run.cfg) - 2)))
+        offset = -1 if where == "last_pixel" else rng.choice((rng.randint(0, 12), rng.randint(0, col1_window(run.cfg) - 2)))
         await run.segment.tail_waiting.wait()
         probe = CycleProbe(self, max(offset, 0) + 40)
         pixel_cycle, (access_cycle,) = await place_held_pixel_and_writes(
@@ -862,7 +862,7 @@ class Soak:
         await self.pixels_sent(run)
         cfg = run.cfg
         # The beats of the levels before each later level, where the passes of
-        # that level begin (DRAIN, ROW(k)).
+        # that level begin (DRAIN, COL(k)).
         level_starts, done = [], 0
         for level in range(1, cfg.levels):
             done += 3 * (cfg.width >> level) * (cfg.height >> level)

@@ -21,6 +21,7 @@ TEST_MODULES = {
     ],
     "arbor_dwt.top.tile_tests": [
         "test_case",
+        "test_spec_smallest_example",
         "test_backpressure_rows",
         "test_backpressure_random",
         "test_cycle_budget",
@@ -64,6 +65,7 @@ MODULE_OF = {testcase: module for module, testcases in TEST_MODULES.items() for 
 
 DIRECTED_8 = [
     "test_registers_after_reset",
+    "test_spec_smallest_example",
     "test_update_back_to_back",
     "test_update_on_last_pixel",
     "test_shadow_write_on_last_pixel",
@@ -93,10 +95,12 @@ DIRECTED_8 = [
     "test_reset_in_drain",
 ]
 
-# The 12-bit build: registers, run-time changes and backpressure, bad input,
-# reset in operation and configuration writes on a tile's last pixel.
+# The 12-bit build: registers, the specification's smallest example, run-time
+# changes and backpressure, bad input, reset in operation and configuration
+# writes on a tile's last pixel.
 DIRECTED_12 = [
     "test_registers_after_reset",
+    "test_spec_smallest_example",
     "test_update_back_to_back",
     "test_backpressure_random",
     "test_short_tile",

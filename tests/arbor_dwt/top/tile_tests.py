@@ -1,13 +1,33 @@
 """Top-level cocotb tests of arbor-dwt's tiles, every beat checked against the
-reference model: the named cases of the case list, output backpressure and
-the cycle budget.
+reference model: the named cases of the case list, the specification's
+smallest example, output backpressure and the cycle budget.
 """
 
 import cocotb
+import numpy as np
 
 from cases import top_cases
-from arbor_dwt.model.dwt_model import TileConfig, max_abs_coefficient
-from arbor_dwt.tb.apb_regs import STICKY_TILE_DONE
+from arbor_dwt.model.dwt_model import (
+    BAND_HH,
+    BAND_HL,
+    BAND_LH,
+    BAND_LL,
+    BAND_NAMES,
+    LANES_GRAY,
+    TileConfig,
+    max_abs_coefficient,
+)
+from arbor_dwt.tb.apb_regs import (
+    CMD_START,
+    REG_CFG,
+    REG_CMD,
+    REG_SIZE,
+    STICKY_TILE_DONE,
+    cfg_word,
+    encode_cfg,
+    encode_size,
+    size_word,
+)
 from arbor_dwt.tb.env import BUDGET_BOUNDARY, BUDGET_LAST_PIXEL_TO_FINAL_BEAT, DwtEnv, describe_cfg
 from arbor_dwt.top.common import (
     check_counts,
@@ -47,6 +67,71 @@ async def test_case(dut):
     await env.check_sticky(STICKY_TILE_DONE, case.name)
     await check_counts(env, 1, 0, case.name)
     await check_waiting_for_pixels(env, case.name)
+
+
+# ---------------------------------------------------------------------------
+# The specification's smallest example
+# ---------------------------------------------------------------------------
+
+# Section Lifting: an 8 x 8 GRAY tile at one level, sample (0, 0) = 2 and
+# every other sample 0. The column pass gives L = 2 in row 0 and H = -1 in
+# row 1 of column 0; the row pass then gives these, every other coefficient
+# 0 (rows first would give HL(0,0) = 0 and LH(0,0) = -1).
+SMALLEST_EXAMPLE_COEFS = {BAND_LL: 2, BAND_HL: -1, BAND_LH: 0, BAND_HH: 1}
+# CFG: ENABLE [0], SIGNED [1], RCT [2] = 0, GRAY [3], LEVELS [11:8] = 1.
+SMALLEST_EXAMPLE_CFG_WORD = 0x0000010B
+# SIZE: WIDTH [15:0] = 8, HEIGHT [31:16] = 8.
+SMALLEST_EXAMPLE_SIZE_WORD = 0x00080008
+# pix_data of pixel 0: lane 0 = +2 (a signed PIX_W-bit code), lanes 1, 2 zero.
+SMALLEST_EXAMPLE_PIXEL0 = 0x000002
+
+
+@cocotb.test()
+async def test_spec_smallest_example(dut):
+    """Reset; CFG = 0x10B, SIZE = 0x00080008, CMD = START by raw APB writes;
+    64 pixels one per clock, pixel 0 lane 0 = +2, the rest 0, coef_ready
+    high: every beat (order, data, tags) against the model, and LL 2, HL -1,
+    LH 0, HH 1 at level 1 (0, 0), every other coefficient 0."""
+    cfg = TileConfig(8, 8, 1, signed=True, rct=False, gray=True)
+    # The raw words are those of the register map for this set.
+    assert SMALLEST_EXAMPLE_CFG_WORD == encode_cfg(True, True, False, True, 1) == cfg_word(cfg)
+    assert SMALLEST_EXAMPLE_SIZE_WORD == encode_size(8, 8) == size_word(cfg)
+    env = await start_env(dut, tile_cycles(cfg) + 5000)
+    pixels = np.zeros((8, 8, 3), dtype=np.int64)
+    pixels[0, 0, 0] = 2
+    label = "smallest example 8x8 L1 gray signed"
+    segment = env.tile(pixels, cfg, label)
+    assert segment.words[0] == SMALLEST_EXAMPLE_PIXEL0 and not any(segment.words[1:])
+    assert segment.last_flags == [0] * 63 + [1]
+    await env.regs.write(REG_CFG, SMALLEST_EXAMPLE_CFG_WORD)
+    await env.regs.write(REG_SIZE, SMALLEST_EXAMPLE_SIZE_WORD)
+    await env.regs.write(REG_CMD, CMD_START)
+    beats_before = len(env.monitor.beats)
+    pixels_before = len(env.monitor.pixels)
+    env.source.start([segment])
+    await env.finish()
+    taken = env.monitor.pixels[pixels_before:]
+    assert len(taken) == 64 and [pixel.last for pixel in taken] == [0] * 63 + [1]
+    assert taken[-1].cycle - taken[0].cycle == 63, "pixels not taken one per clock"
+    beats = [beat for _, beat in env.monitor.beats[beats_before:]]
+    assert len(beats) == 64, f"{len(beats)} beats, expected 64"
+    # The specification's values, independent of the model the scoreboard used.
+    for index, beat in enumerate(beats):
+        name = f"beat {index} {BAND_NAMES[beat.band]}({beat.row},{beat.col})"
+        assert beat.level == 1 and beat.lanes == LANES_GRAY and not beat.abort, name
+        assert tuple(beat.data[1:]) == (0, 0), name
+        want = SMALLEST_EXAMPLE_COEFS[beat.band] if (beat.row, beat.col) == (0, 0) else 0
+        assert beat.data[0] == want, f"{name}: {beat.data[0]}, expected {want}"
+        assert beat.last == int(index == 63), name
+    # Emission order (row pass of the last level): row 0 LL(0,n), HL(0,n);
+    # row 1 LH(0,n), HH(0,n); the final beat HH(3,3).
+    heads = [(beat.band, beat.row, beat.col) for beat in beats]
+    assert heads[:4] == [(BAND_LL, 0, 0), (BAND_HL, 0, 0), (BAND_LL, 0, 1), (BAND_HL, 0, 1)], heads[:4]
+    assert heads[8:10] == [(BAND_LH, 0, 0), (BAND_HH, 0, 0)], heads[8:10]
+    assert heads[-1] == (BAND_HH, 3, 3), heads[-1]
+    await env.check_sticky(STICKY_TILE_DONE, label)
+    await check_counts(env, 1, 0, label)
+    await check_waiting_for_pixels(env, label)
 
 
 # ---------------------------------------------------------------------------

@@ -30,8 +30,8 @@ class Widths(Params):
         return clog2(self.log2_tile + 1)
 
     def level_input_bound(self, level):
-        """Integer bound on the magnitude of a sample entering the row pass of
-        `level`: M_1 = 2^PIX_W - 1, M_(k+1) <= 2.25 M_k + 1.875."""
+        """Integer bound on the magnitude of a sample entering the column pass
+        of `level`, its first pass: M_1 = 2^PIX_W - 1, M_(k+1) <= 2.25 M_k + 1.875."""
         bound = 2**self.pix_w - 1
         for _ in range(level - 1):
             bound = (18 * bound + 15) // 8

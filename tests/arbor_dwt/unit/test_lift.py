@@ -74,8 +74,8 @@ class Line:
 
 def random_line_values(rng, widths, length):
     """Samples inside the bound a pass input has at some level (specification,
-    section Coefficient width): M_k for a row pass, 2 M_k (row H) for a
-    column pass, with M_1 = 2^PIX_W - 1."""
+    section Coefficient width): M_k for a column pass (a level's first pass),
+    2 M_k (column H) for the row pass after it, with M_1 = 2^PIX_W - 1."""
     level = rng.randint(1, widths.levels_max)
     bound = widths.level_input_bound(level)
     if rng.random() < 0.5:
@@ -349,9 +349,10 @@ async def lift_restart_mid_line(dut):
 
 @unit_test(max_cycles=20_000)
 async def lift_extreme_values(dut):
-    """Largest input magnitude the last level can present (2 M_L, the row H
-    bound feeding the column pass) in the patterns that maximise |H| and |L|:
-    the results must be exact, that is nothing wraps."""
+    """Largest input magnitude the last level can present (2 M_L, the column H
+    bound feeding the row pass) in the patterns that maximise |H| and |L|:
+    the results must be exact, that is nothing wraps. The column-pass groups
+    get the same magnitude, above their own bound M_L, as a margin."""
     rng = random.Random(108)
     bench = LiftBench(dut, rng)
     await bench.start()

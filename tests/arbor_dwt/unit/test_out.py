@@ -39,6 +39,9 @@ from arbor_dwt.unit.bench import (
 # credits).
 OUT_CREDITS = 32
 FIFO_MOST = OUT_CREDITS - 1
+# The credits a read that creates beats needs (the last word of a row at the
+# last level completes two pairs of two beats).
+BEATS_PER_READ_MAX = 4
 # Cycles from the cycle a beat's tags are presented to the first cycle it can
 # be on the port: input register, FIFO, output register.
 PORT_LATENCY = 3
@@ -75,6 +78,9 @@ class EngineOutput:
         self.mark = mark
         self.data_lo = None
         self.data_hi = None
+        # Place in its row of a row pass (tile_outputs): pair n of row_pairs.
+        self.pair = None
+        self.row_pairs = None
 
     @property
     def beats(self):
@@ -84,23 +90,28 @@ class EngineOutput:
 
 
 def tile_outputs(width, height, levels, lanes):
-    """Engine outputs of a tile's column passes, in the specification's
-    emission order: per context, LL (last level only) or HL on lo and LH or
-    HH on hi; the final HH carries the tile's last flag."""
+    """Engine outputs of a tile's row passes, in the specification's emission
+    order (sections Port schedule and Emission order): level by level, level
+    row by level row, one output per pair n of the row, tagged with subband
+    row m = i >> 1 and column n. An even row below the last level gives HL
+    alone, on hi (its LL is written back, no lo beat); an even row at the
+    last level gives LL on lo and HL on hi; an odd row LH on lo and HH on hi.
+    The column passes make no beat. The final HH carries the tile's last flag."""
     outputs = []
     for level in range(1, levels + 1):
         level_width = width >> (level - 1)
         level_height = height >> (level - 1)
-        for group in range(level_width // 4):
-            for row in range(level_height // 2):
-                for context in range(4):
-                    col = 2 * group + (context >> 1)
-                    if context % 2 == 0:
-                        band_lo = BAND_LL if level == levels else None
-                        band_hi = BAND_LH
-                    else:
-                        band_lo, band_hi = BAND_HL, BAND_HH
-                    outputs.append(EngineOutput(level, row, col, band_lo, band_hi, 0, lanes))
+        for level_row in range(level_height):
+            for pair in range(level_width // 2):
+                if level_row % 2 == 0:
+                    band_lo = BAND_LL if level == levels else None
+                    band_hi = BAND_HL
+                else:
+                    band_lo, band_hi = BAND_LH, BAND_HH
+                output = EngineOutput(level, level_row >> 1, pair, band_lo, band_hi, 0, lanes)
+                output.pair = pair
+                output.row_pairs = level_width // 2
+                outputs.append(output)
     outputs[-1].last = 1
     # The pairing agrees with the model's emission order.
     order = []
@@ -181,6 +192,8 @@ class OutBench:
         self.timing = None
         self.check_no_input_path = False
         self.pops = []
+        # (cycle, EngineOutput) of every output or marker presented.
+        self.presented_outputs = []
         widths = self.widths
         assert len(dut.lift_lo) == 3 * widths.coef_w
         assert len(dut.coef_data) == 3 * widths.coef_w
@@ -293,6 +306,8 @@ class OutBench:
                 output = self.plan.popleft()
             else:
                 self.throttled += 1
+        if output is not None:
+            self.presented_outputs.append((self.cycle, output))
         coef_w = self.widths.coef_w
         data_lo, data_hi = self.random_lane_data(), self.random_lane_data()
         if output is None or output.mark:
@@ -350,18 +365,26 @@ class OutBench:
         assert self.credits == OUT_CREDITS, f"{OUT_CREDITS - self.credits} credits never returned"
 
 
-def plan_tile(bench, width, height, levels, lanes, pacing="column"):
-    """Queue a tile's engine outputs. pacing "column": the column-pass rhythm,
-    four outputs on consecutive cycles per output row step, then four idle
-    cycles; "dense": one output per cycle; "random": random bubbles."""
+def plan_tile(bench, width, height, levels, lanes, pacing="row"):
+    """Queue a tile's engine outputs. pacing "row": the row-pass rhythm of the
+    specification (section Port schedule, one word read every second cycle):
+    a pair every second cycle, except that the last word of a row completes
+    two pairs on consecutive cycles, then two idle cycles until the next row's
+    first pair, so a row of W_k / 2 pairs takes W_k cycles; rows and levels
+    back to back (the column passes between levels left out, which only makes
+    the stream denser). "dense": one output per cycle; "random": random
+    bubbles."""
     outputs = tile_outputs(width, height, levels, lanes)
-    for index, output in enumerate(outputs):
-        if pacing == "column" and index % 4 == 0 and index:
-            bench.plan.extend([None] * 4)
-        elif pacing == "random":
+    for output in outputs:
+        if pacing == "random":
             while bench.rng.random() < 0.3:
                 bench.plan.append(None)
         bench.plan.append(output)
+        if pacing == "row":
+            if output.pair == output.row_pairs - 1:
+                bench.plan.extend([None] * 2)
+            elif output.pair < output.row_pairs - 2:
+                bench.plan.append(None)
     return outputs
 
 
@@ -401,7 +424,7 @@ async def out_order_and_masking(dut):
     bench = OutBench(dut, random.Random(502))
     await bench.start()
     for lanes in (LANES_ALL, LANES_GRAY, LANES_ALL, LANES_GRAY):
-        for pacing in ("column", "dense", "random"):
+        for pacing in ("row", "dense", "random"):
             width, height, levels = random_tile_shape(bench)
             plan_tile(bench, width, height, levels, lanes, pacing)
     total = bench.written + sum(output.beats for output in bench.plan if output is not None)
@@ -473,7 +496,7 @@ async def out_random_backpressure(dut):
         for _ in range(3):
             width, height, levels = random_tile_shape(bench)
             lanes = rng.choice((LANES_ALL, LANES_GRAY))
-            plan_tile(bench, width, height, levels, lanes, rng.choice(("column", "dense")))
+            plan_tile(bench, width, height, levels, lanes, rng.choice(("row", "dense")))
             if rng.random() < 0.5:
                 plan_partial_tile_and_marker(bench, width, height, levels, LANES_ALL, rng.randint(1, 20))
         await bench.drain(limit=30_000)
@@ -532,19 +555,68 @@ async def out_sustained_rate(dut):
     assert bench.throttled > 0
 
 
+def row_pass_credit_counts(bench):
+    """The sequencer's free credits C in every cycle (section Flow control and
+    credits: C' = C + out_pop - take), for outputs the bench presented in the
+    row-pass rhythm: out_pop as the unit drove it, and each pair's beats taken
+    when the read that creates them is decided. That read is of word n + 1 for
+    pair n; the port flops hold its address six cycles before the pair is
+    presented (section Port schedule), and the beats are counted from the
+    write slot before, seven cycles before the pair, which is never later
+    than the specification's take. The last word completes two pairs, so the
+    row's last pair, presented one cycle after the pair before it, is counted
+    from eight cycles before. Returns {cycle: C}."""
+    take = {}
+    for cycle, output in bench.presented_outputs:
+        assert not output.mark and output.pair is not None, "bench: not a row-pass output"
+        lead = 8 if output.pair == output.row_pairs - 1 else 7
+        take[cycle - lead] = take.get(cycle - lead, 0) + output.beats
+    pops = set(bench.pops)
+    counts = {}
+    free = OUT_CREDITS
+    for cycle in range(min(take), bench.cycle + 1):
+        counts[cycle] = free
+        free += int(cycle in pops) - take.get(cycle, 0)
+    assert free == OUT_CREDITS, f"bench: {OUT_CREDITS - free} credits never returned"
+    return counts
+
+
 @unit_test(max_cycles=50_000)
-async def out_column_pass_never_throttled(dut):
-    """The column-pass rhythm of the last level (eight beats per eight cycles)
-    with a consumer taking one beat per clock: credits always cover the
-    outputs, so the passes are never held up."""
+async def out_row_pass_at_one_beat_per_clock(dut):
+    """The row-pass rhythm of the last level, its highest beat rate: every pair
+    gives two beats (LL and HL on an even row, LH and HH on an odd one), a
+    pair every second cycle and, from the last word of each row, four beats
+    within two cycles: W_k beats per W_k cycles. A consumer taking one beat
+    per clock keeps up: the credits always cover the outputs, so the pass is
+    never held up, and the sequencer's count of free credits, each read's
+    beats reserved from the cycle it is decided, never falls below the
+    BEATS_PER_READ_MAX = 4 that a read creating beats waits for."""
     bench = OutBench(dut, random.Random(508))
+    bench.timing = PortTimingModel()
     await bench.start()
-    for _ in range(3):
-        plan_tile(bench, 32, 32, 1, LANES_ALL, "column")
+    tiles = ((32, 32, LANES_ALL), (64, 16, LANES_GRAY), (8, 8, LANES_ALL), (32, 32, LANES_ALL))
+    for width, height, lanes in tiles:
+        plan_tile(bench, width, height, 1, lanes, "row")
+    offsets = [index for index, output in enumerate(bench.plan) if output is not None]
     total = sum(output.beats for output in bench.plan if output is not None)
+    # The stimulus is the highest rate the row pass produces: as many beats as
+    # cycles, and two outputs (four beats) on consecutive cycles once per row.
+    assert total == len(bench.plan), f"bench: {total} beats planned over {len(bench.plan)} cycles"
+    consecutive = sum(1 for earlier, later in zip(offsets, offsets[1:]) if later - earlier == 1)
+    rows = sum(height for _, height, _ in tiles)
+    assert consecutive == rows, f"bench: {consecutive} outputs right after the one before, {rows} rows"
     await bench.drain(limit=4 * total)
     assert bench.throttled == 0, f"the producer waited for credits in {bench.throttled} cycles"
     assert bench.received == total
+    presented = [cycle for cycle, _ in bench.presented_outputs]
+    assert [cycle - presented[0] for cycle in presented] == offsets, "outputs not presented in the row-pass rhythm"
+    counts = row_pass_credit_counts(bench)
+    lowest = min(counts.values())
+    assert lowest >= BEATS_PER_READ_MAX, (
+        f"free credits fell to {lowest} in cycle {min(counts, key=counts.get)}: a read creating beats "
+        f"would wait for credits with the consumer at one beat per clock"
+    )
+    bench.dut._log.info(f"row pass at one beat per clock: at least {lowest} of {OUT_CREDITS} credits free")
 
 
 # ---------------------------------------------------------------------------
@@ -725,7 +797,7 @@ CASES = [
     "out_random_backpressure",
     "out_long_backpressure",
     "out_sustained_rate",
-    "out_column_pass_never_throttled",
+    "out_row_pass_at_one_beat_per_clock",
     "out_port_latency",
     "out_credit_pool",
     "out_no_bubble_after_stall",
