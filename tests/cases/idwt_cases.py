@@ -2,7 +2,8 @@
 
 A case names its register set, its design PIX_W, the beat order and what the
 coefficients are: an image kind of cases.images sent through arbor-dwt's
-forward model (the block must give the image back), random coefficients over
+forward transform, columns then rows (the model's forward_2d; the block must
+give the image back), random coefficients over
 the whole COEF_W range (saturation and clamping), or a forward tile with an
 offset on its LL band (clamping at the output only, of either sign).
 
@@ -15,7 +16,17 @@ parameters instead of the sampled subset.
 from dataclasses import dataclass
 
 from arbor_idwt.model import idwt_model
-from arbor_idwt.model.idwt_model import ORDER_EMISSION, ORDER_RANDOM, ORDER_RESOLUTION, IdwtParams, TileConfig
+from arbor_idwt.model.idwt_model import (
+    BAND_HH,
+    BAND_HL,
+    BAND_LH,
+    BAND_LL,
+    ORDER_EMISSION,
+    ORDER_RANDOM,
+    ORDER_RESOLUTION,
+    IdwtParams,
+    TileConfig,
+)
 from cases import images
 from cases.top_cases import full_sweep_requested
 
@@ -300,6 +311,32 @@ def by_name(name):
         if case.name == name:
             return case
     raise KeyError(name)
+
+
+# The smallest example of the specification (section Inverse transform,
+# Lifting equations): an 8 x 8 GRAY tile, signed, one level, whose only
+# non-zero coefficients are LL(0,0) = 2, HL(0,0) = -1 and HH(0,0) = 1
+# (LH(0,0) = 0); the inverse rebuilds sample (0, 0) = 2, every other 0.
+SMALLEST_EXAMPLE_CONFIG = TileConfig(8, 8, 1, signed=True, rct=False, gray=True)
+SMALLEST_EXAMPLE_COEFS = {
+    (1, BAND_LL, 0, 0): 2,
+    (1, BAND_HL, 0, 0): -1,
+    (1, BAND_LH, 0, 0): 0,
+    (1, BAND_HH, 0, 0): 1,
+}
+
+
+def smallest_example_beats():
+    """The example's 64 beats in arbor-dwt's emission order, lane 0 only
+    (lane mask 3'b001), coef_last on the final beat."""
+    cfg = SMALLEST_EXAMPLE_CONFIG
+    positions = idwt_model.emission_order(cfg)
+    beats = []
+    for index, position in enumerate(positions):
+        value = SMALLEST_EXAMPLE_COEFS.get(position, 0)
+        last = 1 if index == len(positions) - 1 else 0
+        beats.append(idwt_model.Beat((value, 0, 0), idwt_model.LANES_GRAY, *position, last, 0))
+    return beats
 
 
 # Seeds of the directed tests' images and orders, one per test, so that a

@@ -2,8 +2,9 @@
 
 Written from the block's specification alone (sections Parameters, Beat
 format, Load pipeline, Tile memory, Inverse transform, Widths and
-saturation, Output path, Errors). All arithmetic is int64; every floor is a
->> of a two's-complement value.
+saturation, Output path, Errors), and, for the stimulus it builds from
+pixels, from arbor-dwt's (sections Lifting and Emission order). All
+arithmetic is int64; every floor is a >> of a two's-complement value.
 
 The model has four layers, each usable alone:
 
@@ -11,18 +12,24 @@ The model has four layers, each usable alone:
   table), sat(), the tile-memory address of a tagged beat (bank, word);
 * the transform: inverse_lifting_1d() (one line, with the saturation rule
   and the results that saturated), inverse_2d() on the in-place tile memory
-  image, output_stage() (inverse RCT / bypass / GRAY, clamp, inverse level
-  shift, CLIP);
+  image (per level the row pass, then the column pass: JPEG 2000 Part 1,
+  annex F, 2D_SR), output_stage() (inverse RCT / bypass / GRAY, clamp,
+  inverse level shift, CLIP); forward_2d(), the forward arbor-dwt runs
+  (per level the column pass, then the row pass: 2D_SD), for stimulus;
 * the load: check_beat() (the first failing check of one beat in priority
   order), load_tile() (one tile's beats in any order: writes, verdict);
 * the streams: decode_stream() / decode_tile() give the expected pixel
   stream with pix_last and abort markers and the sticky bits of each tile;
-  beat orders (emission, resolution, random permutation at a seed) and beat
-  builders from pixels (through arbor-dwt's forward model) or from arrays.
+  beat orders (arbor-dwt's emission order, resolution, random permutation
+  at a seed) and beat builders from pixels (through forward_2d) or from
+  arrays.
 
 Types shared with arbor-dwt (the beat format and the register set are
 arbor-dwt's) are re-exported: Beat, TileConfig, abort_marker and the band
-and lane-mask codes.
+and lane-mask codes. From arbor-dwt's model this model takes only those,
+the validation rules (the same unit), and the level shift and forward RCT
+of its input stage; the transform and the beat order are written here, so
+that they follow the specifications whatever state that model is in.
 """
 
 from collections import namedtuple
@@ -353,19 +360,66 @@ def inverse_2d(tile, levels, coef_w=None):
 
     tile: the H x W physical tile-memory image (Mallat in-place order: the
     level-k array is every 2^(k-1)-th row and column). Each level runs its
-    column pass (every column of the level-k array is a line) and then its
-    row pass. Returns (samples, saturated_count)."""
+    row pass (every row of the level-k array is a line: an even row holds
+    LL, HL interleaved, an odd row LH, HH) and then its column pass (every
+    column is a line): ROW(L), COL(L), .., ROW(1), COL(1), the 2D_SR
+    procedure of JPEG 2000 Part 1, annex F (HOR_SR, then VER_SR). Returns
+    (samples, saturated_count)."""
     current = np.array(tile, dtype=np.int64)
     saturated_count = 0
     for level in range(levels, 0, -1):
         step = 1 << (level - 1)
         array = current[::step, ::step]
-        array, saturated = inverse_lifting_1d(array, coef_w, axis=0)
-        saturated_count += int(saturated.sum())
         array, saturated = inverse_lifting_1d(array, coef_w, axis=1)
+        saturated_count += int(saturated.sum())
+        array, saturated = inverse_lifting_1d(array, coef_w, axis=0)
         saturated_count += int(saturated.sum())
         current[::step, ::step] = array
     return current, saturated_count
+
+
+def forward_lifting_1d(lines, axis=-1):
+    """Forward reversible 5/3 of lines along `axis` (arbor-dwt's specification,
+    section Lifting), interleaved: y[2n] = L[n], y[2n+1] = H[n].
+
+        H[n] = x[2n+1] - ((x[2n] + x[2n+2]) >> 1)       x[N] = x[N-2]
+        L[n] = x[2n]   + ((H[n-1] + H[n] + 2) >> 2)     H[-1] = H[0]
+    """
+    x = np.moveaxis(np.asarray(lines, dtype=np.int64), axis, -1)
+    length = x.shape[-1]
+    if length < 4 or length % 2:
+        raise ValueError(f"line length {length}: the forward lifting takes even lengths of at least 4")
+    even = x[..., 0::2]
+    odd = x[..., 1::2]
+    even_next = np.concatenate([even[..., 1:], even[..., -1:]], axis=-1)
+    high = odd - ((even + even_next) >> 1)
+    high_prev = np.concatenate([high[..., :1], high[..., :-1]], axis=-1)
+    low = even + ((high_prev + high + 2) >> 2)
+    out = np.empty_like(x)
+    out[..., 0::2] = low
+    out[..., 1::2] = high
+    return np.moveaxis(out, -1, axis)
+
+
+def forward_2d(samples, levels):
+    """arbor-dwt's forward 2-D 5/3 of one component, in place, levels 1 to L.
+
+    Each level runs its column pass (every column of the level-k array is a
+    line: L to row 2n, H to row 2n+1) and then its row pass (even rows give
+    LL, HL; odd rows LH, HH), the 2D_SD procedure of JPEG 2000 Part 1,
+    annex F (VER_SD, then HOR_SD); level k+1 works on the LL of level k.
+    Returns the H x W in-place image this block's tile memory holds."""
+    current = np.array(samples, dtype=np.int64)
+    if current.ndim != 2:
+        raise ValueError("the 2-D transform takes a 2-D array")
+    height, width = current.shape
+    if levels < 1 or height % (1 << levels) or width % (1 << levels):
+        raise ValueError(f"a {width} x {height} array cannot take {levels} levels")
+    for level in range(1, levels + 1):
+        step = 1 << (level - 1)
+        array = forward_lifting_1d(current[::step, ::step], axis=0)
+        current[::step, ::step] = forward_lifting_1d(array, axis=1)
+    return current
 
 
 def subbands_to_tile(subbands, cfg):
@@ -703,10 +757,11 @@ def sticky_of(outcomes):
 def aborted_stream_ok(observed, full_stream):
     """True when `observed` is what one aborted tile may send (section Errors):
     a prefix of whole pairs of its raster stream without pix_last and then one
-    marker, or (an ABORT after the last read of ROW(1)) the whole stream with
-    pix_last and then one marker. full_stream: the tile's stream had it
-    completed (the marker only for a tile aborted before ROW(1) is the empty
-    prefix)."""
+    marker, or (an ABORT after the last flush token of COL(1) is issued, before
+    the final token is handed over) the whole stream with pix_last and then
+    one marker. full_stream: the tile's stream had it completed (the marker
+    only, for a tile aborted before ROW(1) or in its first two rows, is the
+    empty prefix). aborted_prefix_range() bounds the prefix by phase."""
     observed = list(observed)
     if not observed or observed[-1] != PIXEL_MARKER:
         return False
@@ -719,14 +774,66 @@ def aborted_stream_ok(observed, full_stream):
     return body == expected
 
 
+# STATUS.PHASE codes of the passes (specification, register map).
+PHASE_ROW = 4
+PHASE_COL = 5
+PHASE_DRAIN = 6
+
+
+def aborted_prefix_range(cfg, phase, level):
+    """(fewest, most) pixels an aborted tile sends before its marker when the
+    ABORT pulses in pass phase (ROW, COL or DRAIN) of `level`; the pass
+    order is ROW(L), COL(L), .., ROW(2), COL(2), ROW(1), COL(1), DRAIN.
+
+    From sections Errors ("What the pixel stream shows"), Credits and Level
+    1: every pixel of a read or flush token issued before the ABORT leaves,
+    nothing after. Before ROW(1) no read creates a pixel: the marker alone.
+    In ROW(1) the reads of rows 0 and 1 create none and the read of row
+    i >= 2 creates pixels of output row i - 2, so at most (H - 2) W pixels
+    (none in the first two rows). COL(1) comes after every ROW(1) read and
+    its W tokens create rows H - 2 and H - 1: from (H - 2) W up to the whole
+    tile (an ABORT on the cycle of the last token). DRAIN after COL(1)
+    (level 1; no DRAIN follows ROW(1)) finds every token issued: the whole
+    tile, pix_last included, then the marker, if the ABORT comes before the
+    final token is handed over."""
+    width, height = cfg.width, cfg.height
+    if phase not in (PHASE_ROW, PHASE_COL, PHASE_DRAIN) or not 1 <= level <= cfg.levels:
+        raise ValueError(f"phase {phase} level {level} is not a pass of a {cfg.levels}-level tile")
+    if level >= 2:
+        return 0, 0
+    if phase == PHASE_ROW:
+        return 0, (height - 2) * width
+    if phase == PHASE_COL:
+        return (height - 2) * width, height * width
+    return height * width, height * width
+
+
 # ---------------------------------------------------------------------------
 # Beat orders and beat builders
 # ---------------------------------------------------------------------------
 
 
 def emission_order(cfg):
-    """arbor-dwt's emission order of a tile's positions (from arbor-dwt's model)."""
-    return list(dwt_model.emission_order(cfg))
+    """arbor-dwt's emission order (its specification, section Emission
+    order): level 1 first; inside level k, the rows i of the level array in
+    order, and in row i the subband columns n in order, with m = i >> 1:
+    an even row gives [LL(m, n) at k = L], HL(m, n); an odd row LH(m, n),
+    HH(m, n). A list of (level, band, row, col)."""
+    order = []
+    for level in range(1, cfg.levels + 1):
+        level_width = cfg.width >> (level - 1)
+        level_height = cfg.height >> (level - 1)
+        for level_row in range(level_height):
+            row = level_row >> 1
+            for col in range(level_width // 2):
+                if level_row % 2 == 0:
+                    if level == cfg.levels:
+                        order.append((level, BAND_LL, row, col))
+                    order.append((level, BAND_HL, row, col))
+                else:
+                    order.append((level, BAND_LH, row, col))
+                    order.append((level, BAND_HH, row, col))
+    return order
 
 
 def resolution_order(cfg):
@@ -775,26 +882,25 @@ def beats_from_tiles(lanes, cfg, order=ORDER_EMISSION, seed=ORDER_SEED):
 
 
 def forward_tiles(pixels, cfg, params):
-    """arbor-dwt's forward transform of raw pixels: three H x W in-place images
-    (lanes 1 and 2 zero in GRAY)."""
-    dwt_params = params.dwt_params()
+    """arbor-dwt's transform of raw pixels: its input stage (level shift, RCT
+    or bypass, GRAY), then forward_2d; three H x W in-place images (lanes 1
+    and 2 zero in GRAY)."""
     lanes = []
-    for index, lane in enumerate(dwt_model.components(pixels, cfg, dwt_params)):
+    for index, lane in enumerate(dwt_model.components(pixels, cfg, params.dwt_params())):
         if cfg.gray and index > 0:
             lanes.append(np.zeros((cfg.height, cfg.width), dtype=np.int64))
         else:
-            lanes.append(subbands_to_tile(dwt_model.dwt53_forward_2d(lane, cfg.levels), cfg))
+            lanes.append(forward_2d(lane, cfg.levels))
     return lanes
 
 
 def tile_beats(pixels, cfg, params, order=ORDER_EMISSION, seed=ORDER_SEED):
-    """The beats arbor-dwt makes of raw pixels, in one of ORDERS.
-
-    The emission order is arbor-dwt's own beat list (dwt_model.expected_beats);
-    the other orders carry the same tags and data rearranged."""
-    if order == ORDER_EMISSION:
-        return list(dwt_model.expected_beats(pixels, cfg, params.dwt_params()))
-    return reorder_beats(dwt_model.expected_beats(pixels, cfg, params.dwt_params()), cfg, order, seed)
+    """The beats arbor-dwt makes of raw pixels (forward_tiles), in one of
+    ORDERS; in the emission order they are the beats arbor-dwt sends, in
+    the other orders the same tags and data rearranged."""
+    if not is_legal(cfg, params):
+        raise ValueError(f"illegal set {cfg} at {params}")
+    return beats_from_tiles(forward_tiles(pixels, cfg, params), cfg, order, seed)
 
 
 def reorder_beats(beats, cfg, order, seed=ORDER_SEED):

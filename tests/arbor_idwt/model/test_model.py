@@ -1,9 +1,10 @@
 """Self-checks of the arbor_idwt reference model.
 
 Expected values come from the specification's own tables and worked
-example, from vectors worked by hand from its equations, from arbor-dwt's
-forward model (forward then inverse must give the input back) or from
-arbor-dwt's independent inverse (on coefficients that never saturate).
+examples, from vectors worked by hand from its equations, from forward then
+inverse giving the input back, or from an independent implementation of
+JPEG 2000 Part 1, annex F (2D_SD and 2D_SR, written below from the
+standard's procedures with scalar loops and explicit symmetric extension).
 """
 
 import numpy as np
@@ -57,7 +58,7 @@ def config_id(cfg):
 
 
 def assert_round_trip(pixels, cfg, params, order, seed=model.ORDER_SEED):
-    """arbor-dwt's forward model then this model's inverse give the input back:
+    """arbor-dwt's forward transform then this model's inverse give the input back:
     one done tile, raster stream with pix_last on the final pixel, no CLIP."""
     beats = model.tile_beats(pixels, cfg, params, order, seed)
     outcomes, stream = model.decode_stream(beats, cfg, params)
@@ -186,6 +187,9 @@ EXAMPLE_Y = [10, 0, -2, 9, 2, -1, 7, -18]
 def test_worked_example_forward_is_arbor_dwts():
     low, high = dwt_model.lift53_forward_1d(EXAMPLE_X)
     assert low.tolist() == [10, -2, 2, 7] and high.tolist() == [0, 9, -1, -18]
+    assert model.forward_lifting_1d(EXAMPLE_X).tolist() == EXAMPLE_Y
+    # arbor-dwt's worked example, N = 4: L = (10, -1), H = (0, 11).
+    assert model.forward_lifting_1d([10, 3, -4, 7]).tolist() == [10, 0, -1, 11]
 
 
 def test_worked_example_inverse():
@@ -303,30 +307,262 @@ def test_subbands_to_tile_round_trip_and_positions():
                 assert tile[r, c] == array[row, col]
 
 
-@pytest.mark.parametrize("cfg", model.legal_configs(DEFAULT), ids=config_id)
-def test_2d_inverse_matches_arbor_dwts_inverse(cfg):
-    """An independent inverse (arbor-dwt's, on subband arrays) agrees with the
-    in-place inverse on random coefficients small enough never to saturate."""
-    rng = np.random.default_rng(cfg.width * 1000 + cfg.height * 10 + cfg.levels)
-    tile = rng.integers(-200, 200, size=(cfg.height, cfg.width))
-    samples, saturated = model.inverse_2d(tile, cfg.levels, DEFAULT.coef_w)
-    assert saturated == 0
-    expected = dwt_model.dwt53_inverse_2d(model.tile_to_subbands(tile, cfg), cfg.levels, (cfg.height, cfg.width))
-    assert np.array_equal(samples, expected)
+# ---------------------------------------------------------------------------
+# An independent 2-D 5/3 of JPEG 2000 Part 1, annex F
+#
+# Written from the standard's procedures, not from the model: 1D_EXTR
+# (periodic symmetric extension by index mirroring), 1D_FILTD_5-3R and
+# 1D_FILTR_5-3R sample by sample, 2D_SD = VER_SD (every column) then HOR_SD
+# (every row) then 2D_DEINTERLEAVE, 2D_SR = 2D_INTERLEAVE then HOR_SR (every
+# row) then VER_SR (every column); FDWT / IDWT over the LL band of each
+# level. Signals start at an even coordinate (i0 = 0), so the low band
+# takes the even samples.
+# ---------------------------------------------------------------------------
 
 
-def test_2d_inverse_columns_before_rows():
-    """The passes run column then row at each level: on saturating data the
-    order shows, and the model's result is the column-first one."""
+def annex_f_extend(index, length):
+    """1D_EXTR: the index of the sample that periodic symmetric extension puts
+    at `index` (mirroring about 0 and about length - 1)."""
+    period = 2 * (length - 1)
+    index %= period
+    return index if index < length else period - index
+
+
+def annex_f_sd_1d(signal):
+    """1D_SD with 1D_FILTD_5-3R: Y(2n+1) = X(2n+1) - floor((X(2n) + X(2n+2)) / 2),
+    then Y(2n) = X(2n) + floor((Y(2n-1) + Y(2n+1) + 2) / 4); interleaved."""
+    x = [int(value) for value in signal]
+    length = len(x)
+    y = [0] * length
+
+    def sample(index):
+        return x[annex_f_extend(index, length)]
+
+    for index in range(1, length, 2):
+        y[index] = sample(index) - (sample(index - 1) + sample(index + 1)) // 2
+
+    def high(index):
+        return y[annex_f_extend(index, length)]
+
+    for index in range(0, length, 2):
+        y[index] = x[index] + (high(index - 1) + high(index + 1) + 2) // 4
+    return y
+
+
+def annex_f_sr_1d(signal):
+    """1D_SR with 1D_FILTR_5-3R: X(2n) = Y(2n) - floor((Y(2n-1) + Y(2n+1) + 2) / 4),
+    then X(2n+1) = Y(2n+1) + floor((X(2n) + X(2n+2)) / 2)."""
+    y = [int(value) for value in signal]
+    length = len(y)
+    x = [0] * length
+
+    def coef(index):
+        return y[annex_f_extend(index, length)]
+
+    for index in range(0, length, 2):
+        x[index] = coef(index) - (coef(index - 1) + coef(index + 1) + 2) // 4
+
+    def even(index):
+        return x[annex_f_extend(index, length)]
+
+    for index in range(1, length, 2):
+        x[index] = y[index] + (even(index - 1) + even(index + 1)) // 2
+    return x
+
+
+def annex_f_columns(array, transform):
+    rows, cols = len(array), len(array[0])
+    result = [row[:] for row in array]
+    for col in range(cols):
+        line = transform([array[row][col] for row in range(rows)])
+        for row in range(rows):
+            result[row][col] = line[row]
+    return result
+
+
+def annex_f_rows(array, transform):
+    return [transform(row) for row in array]
+
+
+def annex_f_2d_sd(array):
+    """2D_SD: VER_SD, HOR_SD, 2D_DEINTERLEAVE; returns {band: subband}."""
+    interleaved = annex_f_rows(annex_f_columns(array, annex_f_sd_1d), annex_f_sd_1d)
+    return {
+        BAND_LL: [row[0::2] for row in interleaved[0::2]],
+        BAND_HL: [row[1::2] for row in interleaved[0::2]],
+        BAND_LH: [row[0::2] for row in interleaved[1::2]],
+        BAND_HH: [row[1::2] for row in interleaved[1::2]],
+    }
+
+
+def annex_f_2d_sr(bands):
+    """2D_INTERLEAVE, HOR_SR, VER_SR; returns the rebuilt array."""
+    rows, cols = 2 * len(bands[BAND_LL]), 2 * len(bands[BAND_LL][0])
+    interleaved = [[0] * cols for _ in range(rows)]
+    for band, (h, v) in model.BAND_FLAGS.items():
+        for row, values in enumerate(bands[band]):
+            for col, value in enumerate(values):
+                interleaved[2 * row + v][2 * col + h] = value
+    return annex_f_columns(annex_f_rows(interleaved, annex_f_sr_1d), annex_f_sr_1d)
+
+
+def annex_f_fdwt(array, levels):
+    """2D_FDWT: 2D_SD on the LL band of each level; {(level, band): subband}."""
+    subbands = {}
+    current = [[int(value) for value in row] for row in np.asarray(array).tolist()]
+    for level in range(1, levels + 1):
+        bands = annex_f_2d_sd(current)
+        for band in (BAND_HL, BAND_LH, BAND_HH):
+            subbands[(level, band)] = bands[band]
+        current = bands[BAND_LL]
+    subbands[(levels, BAND_LL)] = current
+    return subbands
+
+
+def annex_f_idwt(subbands, levels):
+    """2D_IDWT: 2D_SR from the last level down; the rebuilt array."""
+    current = subbands[(levels, BAND_LL)]
+    for level in range(levels, 0, -1):
+        bands = {band: subbands[(level, band)] for band in (BAND_HL, BAND_LH, BAND_HH)}
+        bands[BAND_LL] = current
+        current = annex_f_2d_sr(bands)
+    return current
+
+
+def subband_arrays(subbands):
+    return {key: np.array(value, dtype=np.int64) for key, value in subbands.items()}
+
+
+def test_annex_f_reference_on_the_worked_examples():
+    """The independent reference reproduces both specifications' worked
+    lines, and 2D_SD of the smallest example gives arbor-dwt's coefficients."""
+    assert annex_f_sd_1d(EXAMPLE_X) == EXAMPLE_Y
+    assert annex_f_sr_1d(EXAMPLE_Y) == EXAMPLE_X
+    assert annex_f_sd_1d([10, 3, -4, 7]) == [10, 0, -1, 11]
+    impulse = [[0] * 8 for _ in range(8)]
+    impulse[0][0] = 2
+    bands = annex_f_2d_sd(impulse)
+    assert (bands[BAND_LL][0][0], bands[BAND_HL][0][0], bands[BAND_LH][0][0], bands[BAND_HH][0][0]) == (2, -1, 0, 1)
+    assert sum(abs(value) for band in bands.values() for row in band for value in row) == 4
+    assert annex_f_2d_sr(bands) == impulse
+
+
+# Sizes (width, height, levels) of the cross-checks against the reference.
+ANNEX_F_SIZES = [(8, 8, 1), (8, 8, 2), (16, 8, 1), (8, 16, 2), (16, 16, 3), (32, 16, 2), (16, 32, 3), (64, 64, 3), (32, 32, 1)]
+
+
+@pytest.mark.parametrize("width, height, levels", ANNEX_F_SIZES, ids=[f"{w}x{h}_l{l}" for w, h, l in ANNEX_F_SIZES])
+def test_2d_inverse_is_annex_f_2d_sr(width, height, levels):
+    """The model's inverse is bit-exact against the independent 2D_SR: on
+    coefficient sets an independent 2D_SD forward makes of random samples
+    (both give the samples back), and on random coefficient sets small
+    enough never to saturate (where rows-first and columns-first differ
+    most). The model's forward (the stimulus of every test) is 2D_SD."""
+    cfg = config(width, height, levels)
+    rng = np.random.default_rng(width * 1000 + height * 10 + levels)
+    for trial in range(3):
+        samples = rng.integers(-2048, 2048, size=(height, width))
+        subbands = annex_f_fdwt(samples, levels)
+        tile = model.subbands_to_tile(subband_arrays(subbands), cfg)
+        assert np.array_equal(model.forward_2d(samples, levels), tile)
+        rebuilt, saturated = model.inverse_2d(tile, levels, WIDE.coef_w)
+        assert saturated == 0
+        assert np.array_equal(rebuilt, np.array(annex_f_idwt(subbands, levels)))
+        assert np.array_equal(rebuilt, samples)
+        coefficients = rng.integers(-300, 300, size=(height, width))
+        rebuilt, saturated = model.inverse_2d(coefficients, levels, DEFAULT.coef_w)
+        assert saturated == 0
+        reference = annex_f_idwt(
+            {key: value.tolist() for key, value in model.tile_to_subbands(coefficients, cfg).items()}, levels
+        )
+        assert np.array_equal(rebuilt, np.array(reference)), (trial, width, height, levels)
+
+
+def test_2d_inverse_order_shows():
+    """The order is part of bit-exactness: on random coefficients the
+    columns-first inverse differs from the reference, the model does not."""
+    cfg = config(16, 16, 2)
+    rng = np.random.default_rng(17)
+    tile = rng.integers(-300, 300, size=(16, 16))
+    reference = np.array(
+        annex_f_idwt({key: value.tolist() for key, value in model.tile_to_subbands(tile, cfg).items()}, 2)
+    )
+    columns_first = np.array(tile, dtype=np.int64)
+    for level in (2, 1):
+        step = 1 << (level - 1)
+        array, _ = model.inverse_lifting_1d(columns_first[::step, ::step], None, axis=0)
+        columns_first[::step, ::step], _ = model.inverse_lifting_1d(array, None, axis=1)
+    assert not np.array_equal(columns_first, reference)
+    assert np.array_equal(model.inverse_2d(tile, 2)[0], reference)
+
+
+def test_2d_inverse_rows_before_columns():
+    """The passes run row then column at each level: on saturating data too
+    the model's result is the row-first one, with saturation at each pass."""
     cfg = config(8, 8, 1)
     rng = np.random.default_rng(11)
     coef_w = 6
+    differ = 0
     for _ in range(50):
         tile = rng.integers(-32, 32, size=(8, 8))
+        rows, _ = model.inverse_lifting_1d(tile, coef_w, axis=1)
+        row_first, _ = model.inverse_lifting_1d(rows, coef_w, axis=0)
         cols, _ = model.inverse_lifting_1d(tile, coef_w, axis=0)
         column_first, _ = model.inverse_lifting_1d(cols, coef_w, axis=1)
         samples, _ = model.inverse_2d(tile, cfg.levels, coef_w)
-        assert np.array_equal(samples, column_first)
+        assert np.array_equal(samples, row_first)
+        differ += int(not np.array_equal(row_first, column_first))
+    assert differ > 25
+
+
+# The smallest example of the specification (section Inverse transform,
+# Lifting equations): an 8 x 8 GRAY tile at one level.
+SMALLEST_EXAMPLE = {(1, BAND_LL, 0, 0): 2, (1, BAND_HL, 0, 0): -1, (1, BAND_LH, 0, 0): 0, (1, BAND_HH, 0, 0): 1}
+
+
+def test_smallest_example():
+    """LL(0,0) = 2, HL(0,0) = -1, LH(0,0) = 0, HH(0,0) = 1, every other
+    coefficient 0: the row pass rebuilds 2 at (0, 0) and -1 at (1, 0), the
+    column pass sample (0, 0) = 2 and every other sample 0; signed GRAY
+    output: code 2 at pixel (0, 0), 0 everywhere else, lanes 1 and 2 zero."""
+    cfg = config(8, 8, 1, "gray_signed")
+    tile = np.zeros((8, 8), dtype=np.int64)
+    for (level, band, row, col), value in SMALLEST_EXAMPLE.items():
+        tile[model.physical_position(level, band, row, col)] = value
+    assert tile[0, 0] == 2 and tile[0, 1] == -1 and tile[1, 1] == 1 and np.abs(tile).sum() == 4
+    rows, _ = model.inverse_lifting_1d(tile, DEFAULT.coef_w, axis=1)
+    expected_rows = np.zeros((8, 8), dtype=np.int64)
+    expected_rows[0, 0], expected_rows[1, 0] = 2, -1
+    assert np.array_equal(rows, expected_rows)
+    samples, saturated = model.inverse_2d(tile, 1, DEFAULT.coef_w)
+    expected = np.zeros((8, 8), dtype=np.int64)
+    expected[0, 0] = 2
+    assert np.array_equal(samples, expected) and saturated == 0
+    # The same tile as 64 beats in arbor-dwt's emission order, through the load and the output stage.
+    lanes = [tile, np.zeros_like(tile), np.zeros_like(tile)]
+    beats = model.beats_from_tiles(lanes, cfg, model.ORDER_EMISSION)
+    assert len(beats) == 64
+    assert beats[0][:6] == ((2, 0, 0), LANES_GRAY, 1, BAND_LL, 0, 0)
+    assert beats[1][:6] == ((-1, 0, 0), LANES_GRAY, 1, BAND_HL, 0, 0)
+    assert beats[8][:6] == ((0, 0, 0), LANES_GRAY, 1, BAND_LH, 0, 0)
+    assert beats[9][:6] == ((1, 0, 0), LANES_GRAY, 1, BAND_HH, 0, 0)
+    assert [beat.last for beat in beats] == [0] * 63 + [1]
+    outcomes, stream = model.decode_stream(beats, cfg, DEFAULT)
+    assert [outcome.status for outcome in outcomes] == ["done"]
+    codes = np.zeros((8, 8, 3), dtype=np.int64)
+    codes[0, 0, 0] = 2
+    assert np.array_equal(outcomes[0].codes, codes)
+    assert stream[0] == Pixel((2, 0, 0), 0, 0) and stream[1] == Pixel((0, 0, 0), 0, 0)
+    assert stream[8] == Pixel((0, 0, 0), 0, 0) and stream[-1] == Pixel((0, 0, 0), 1, 0)
+    assert outcomes[0].sticky == 1 << STICKY_TILE_DONE
+    # The old order (columns first) rebuilds 3, -1, 1 at (0,0), (0,1), (1,0): the example tells them apart.
+    cols, _ = model.inverse_lifting_1d(tile, None, axis=0)
+    column_first, _ = model.inverse_lifting_1d(cols, None, axis=1)
+    assert (column_first[0, 0], column_first[0, 1], column_first[1, 0]) == (3, -1, 1)
+    # And it is what the forward makes of that image (arbor-dwt's smallest example).
+    image = np.zeros((8, 8), dtype=np.int64)
+    image[0, 0] = 2
+    assert np.array_equal(model.forward_2d(image, 1), tile)
 
 
 def test_2d_inverse_counts_saturations():
@@ -452,12 +688,56 @@ def test_resolution_order_shape():
     assert order[-1] == (1, BAND_HH, 3, 7)
 
 
+def test_emission_order_spec_example():
+    """arbor-dwt's specification, section Emission order: a 16 x 16 tile at
+    two levels starts with level 1: HL(0,0) .. HL(0,7), LH(0,0), HH(0,0),
+    LH(0,1), HH(0,1), .., HH(0,7), HL(1,0), ...; its level 2 starts LL(0,0),
+    HL(0,0), LL(0,1), HL(0,1), .., LL(0,3), HL(0,3), LH(0,0), HH(0,0); the
+    final beat is HH(3,3) of level 2."""
+    order = model.emission_order(config(16, 16, 2))
+    level1 = [(1, BAND_HL, 0, col) for col in range(8)]
+    for col in range(8):
+        level1 += [(1, BAND_LH, 0, col), (1, BAND_HH, 0, col)]
+    level1.append((1, BAND_HL, 1, 0))
+    assert order[: len(level1)] == level1
+    start = 16 * 16 - 8 * 8
+    assert all(position[0] == 1 for position in order[:start]) and order[start][0] == 2
+    level2 = []
+    for col in range(4):
+        level2 += [(2, BAND_LL, 0, col), (2, BAND_HL, 0, col)]
+    level2 += [(2, BAND_LH, 0, 0), (2, BAND_HH, 0, 0)]
+    assert order[start : start + len(level2)] == level2
+    assert order[-1] == (2, BAND_HH, 3, 3)
+
+
+@pytest.mark.parametrize("cfg", [config(8, 8, 1), config(32, 16, 3), config(16, 64, 2)], ids=config_id)
+def test_emission_order_rows_of_the_row_pass(cfg):
+    """Level by level, level rows in order; an even level row i carries
+    [LL,] HL of subband row i/2, an odd one LH, HH, columns in order."""
+    order = model.emission_order(cfg)
+    index = 0
+    for level in range(1, cfg.levels + 1):
+        rows, cols = model.subband_shape(cfg, level)
+        for level_row in range(2 * rows):
+            for col in range(cols):
+                if level_row % 2:
+                    bands = (BAND_LH, BAND_HH)
+                else:
+                    bands = ((BAND_LL,) if level == cfg.levels else ()) + (BAND_HL,)
+                for band in bands:
+                    assert order[index] == (level, band, level_row >> 1, col), (index, order[index])
+                    index += 1
+    assert index == len(order) == cfg.width * cfg.height
+
+
 def test_emission_order_is_arbor_dwts():
+    """Cross-check with arbor-dwt's own model, written from the same section
+    of its specification: the same order and the same beats."""
     cfg = config(32, 16, 2)
     pixels = images.make("noise", 32, 16, 8, False)
     beats = model.tile_beats(pixels, cfg, DEFAULT, model.ORDER_EMISSION)
-    assert beats == dwt_model.expected_beats(pixels, cfg, DEFAULT.dwt_params())
     assert [(b.level, b.band, b.row, b.col) for b in beats] == dwt_model.emission_order(cfg)
+    assert beats == dwt_model.expected_beats(pixels, cfg, DEFAULT.dwt_params())
 
 
 def test_random_order_is_seeded():
@@ -489,7 +769,7 @@ def test_beats_from_tiles_matches_forward():
 
 
 # ---------------------------------------------------------------------------
-# Round trip: forward (arbor-dwt's model) then inverse (this model)
+# Round trip: forward (arbor-dwt's transform) then inverse (this model)
 # ---------------------------------------------------------------------------
 
 
@@ -878,6 +1158,26 @@ def test_aborted_stream_rule():
     assert not model.aborted_stream_ok(prefix[1:11] + [PIXEL_MARKER], full)  # not a prefix
     assert not model.aborted_stream_ok(prefix + [PIXEL_MARKER], full)  # whole tile without pix_last
     assert not model.aborted_stream_ok(full[:10] + [PIXEL_MARKER, PIXEL_MARKER], full)
+
+
+def test_aborted_prefix_range_by_pass():
+    """Section Errors with the pass order ROW(L), COL(L), .., ROW(1), COL(1):
+    the marker alone before ROW(1); in ROW(1) up to the rows its reads
+    complete (output row i - 2 per read of row i: 30 of 32 rows); in COL(1),
+    the flush, at least those and up to the whole tile; in the DRAIN after
+    COL(1) the whole tile."""
+    cfg = config(32, 32, 3)
+    for level in (3, 2):
+        for phase in (model.PHASE_ROW, model.PHASE_COL, model.PHASE_DRAIN):
+            assert model.aborted_prefix_range(cfg, phase, level) == (0, 0)
+    assert model.aborted_prefix_range(cfg, model.PHASE_ROW, 1) == (0, 30 * 32)
+    assert model.aborted_prefix_range(cfg, model.PHASE_COL, 1) == (30 * 32, 32 * 32)
+    assert model.aborted_prefix_range(cfg, model.PHASE_DRAIN, 1) == (32 * 32, 32 * 32)
+    assert model.aborted_prefix_range(config(16, 8, 1), model.PHASE_COL, 1) == (6 * 16, 8 * 16)
+    with pytest.raises(ValueError):
+        model.aborted_prefix_range(cfg, model.PHASE_ROW, 4)
+    with pytest.raises(ValueError):
+        model.aborted_prefix_range(cfg, 2, 1)
 
 
 def test_load_rejects_an_illegal_set():

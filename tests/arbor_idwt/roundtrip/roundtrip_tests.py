@@ -9,6 +9,7 @@ The expected stream is the input image itself, not a model's inverse.
 from types import SimpleNamespace
 
 import cocotb
+import numpy as np
 
 from arbor_dwt.tb.pixels import PixelSource, tile_segment
 from arbor_idwt.model import idwt_model
@@ -50,10 +51,11 @@ class RoundTripEnv(IdwtEnv):
         await self.both(lambda regs: regs.write_shadow(cfg))
         await self.both(lambda regs: regs.cmd_update())
 
-    def round_trip_tile(self, cfg, label, seed, kind="noise", gap_prob=0.0):
-        """Expect the pixels of one image back and return the segment that sends it."""
+    def round_trip_tile(self, cfg, label, seed, kind="noise", gap_prob=0.0, pixels=None):
+        """Expect the pixels of one image (of a kind, or given) back and return the segment that sends it."""
         self.check_legal(cfg)
-        pixels = image(self, kind, cfg, seed)
+        if pixels is None:
+            pixels = image(self, kind, cfg, seed)
         expected = idwt_model.raster_stream(idwt_model.expected_pixels(pixels, cfg))
         self.scoreboard.expect_tile(expected, label, width=cfg.width)
         self.tile_labels.append(label)
@@ -156,3 +158,31 @@ async def test_roundtrip_sweep(dut):
     env = await start(dut, sum(tile_cycles(cfg, 3) for cfg, _ in sets) + 20000)
     env.sink.random_ready(0.8, SEED + 2)
     await run_sequence(env, sets, gap_prob=0.1, what="sweep")
+
+
+@cocotb.test()
+async def test_roundtrip_smallest_example(dut):
+    """Both specifications' smallest example through both RTLs: an 8 x 8 GRAY
+    tile, signed, one level, sample (0, 0) = 2 and every other 0. The beats
+    between the blocks are arbor-dwt's emission order with LL(0,0) = 2,
+    HL(0,0) = -1, HH(0,0) = 1 and every other coefficient 0 (lane 0), and
+    the pixels come back exactly. A rows-first forward or a columns-first
+    inverse misses both."""
+    cfg = idwt_cases.SMALLEST_EXAMPLE_CONFIG
+    env = await start(dut, 4 * tile_cycles(cfg) + 5000)
+    await env.begin(cfg)
+    pixels = np.zeros((8, 8, 3), dtype=np.int64)
+    pixels[0, 0, 0] = 2
+    segment = env.round_trip_tile(cfg, "smallest example", SEED, pixels=pixels)
+    env.pixel_source.start([segment])
+    await wait_closed(env, segment.label, max_cycles=tile_cycles(cfg, 4))
+    await env.finish()
+    expected = idwt_cases.smallest_example_beats()
+    crossed = [beat for _, beat in env.monitor.beats]
+    assert len(crossed) == len(expected), f"{len(crossed)} beats crossed between the blocks, expected {len(expected)}"
+    for index, (got, want) in enumerate(zip(crossed, expected, strict=True)):
+        fields = ("lanes", "level", "band", "row", "col", "last", "abort")
+        same = got.data[0] == want.data[0] and all(getattr(got, name) == getattr(want, name) for name in fields)
+        assert same, f"beat {index}: {got}, expected lane 0 {want.data[0]} with the tags of {want}"
+    await env.check_both_sticky(STICKY_TILE_DONE, "smallest example")
+    await check_counts(env, 1, 0, "smallest example")

@@ -13,7 +13,7 @@ from common import sim
 TOPLEVEL = "arbor_idwt_roundtrip_tb"
 HARNESS = Path(__file__).resolve().parent / "arbor_idwt_roundtrip_tb.v"
 TEST_MODULE = "arbor_idwt.roundtrip.roundtrip_tests"
-TESTCASES = ["test_roundtrip_modes", "test_roundtrip_backpressure", "test_roundtrip_sweep"]
+TESTCASES = ["test_roundtrip_smallest_example", "test_roundtrip_modes", "test_roundtrip_backpressure", "test_roundtrip_sweep"]
 RUNS = [(testcase, 8) for testcase in TESTCASES]
 
 

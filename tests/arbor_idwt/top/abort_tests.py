@@ -1,9 +1,11 @@
 """Top-level cocotb tests of arbor_idwt's ABORT command in each phase: with no
 tile in flight (IDLE, BOUND, LOAD before the first beat, DISCARD, MARK: no
-effect), during LOAD (marker only, beats dropped through the end), in COL,
-ROW(k > 1), DRAIN and ROW(1) (a prefix of whole pairs, then the marker),
-swept over the load's end (ild_done) and over the last read of ROW(1).
-The phase of every ABORT pulse is read from the sequencer's phase output.
+effect), during LOAD (marker only, beats dropped through the end), in
+ROW(k > 1), COL(k > 1) and DRAIN (the marker alone), in ROW(1) and COL(1),
+the flush (a prefix of whole pairs, then the marker), swept over the load's
+end (ild_done) and over the last flush token of COL(1). The phase of every
+ABORT pulse is read from the sequencer's phase output; passes run ROW(L),
+COL(L), .., ROW(1), COL(1).
 """
 
 import cocotb
@@ -229,18 +231,22 @@ async def test_abort_in_load(dut):
 
 @cocotb.test()
 async def test_abort_in_passes(dut):
-    """ABORT in COL(L), ROW(L), DRAIN, COL(1) and in ROW(1) mid-tile (with
-    pix_ready random): no further reads, every pixel of a read already issued
-    leaves, then one marker; before ROW(1) the marker alone, in ROW(1) a
-    prefix of the raster stream in whole pairs, exact, without pix_last."""
+    """ABORT in ROW(L), COL(L), DRAIN, ROW(1) in its first two rows, ROW(1)
+    mid-tile and COL(1), the flush (with pix_ready random in every second
+    case): no further reads or tokens, every pixel of a read or token already
+    issued leaves, then one marker. The pixels before the marker are a prefix
+    of the raster stream in whole pairs, exact, without pix_last, and their
+    number is within the model's range for the pass (the marker alone before
+    ROW(1) and in its first two rows, at least H - 2 rows in the flush)."""
     cfg = TileConfig(32, 32, 3)
+    two_rows = 2 * cfg.width
     targets = [
-        ("COL(3)", in_phase(PHASE_COL, 3), PHASE_COL, 3, 20),
         ("ROW(3)", in_phase(PHASE_ROW, 3), PHASE_ROW, 3, 10),
-        ("DRAIN after COL(2)", lambda phase, level: phase == PHASE_DRAIN and level == 2, PHASE_DRAIN, 2, 0),
-        ("COL(1)", in_phase(PHASE_COL, 1), PHASE_COL, 1, 300),
-        ("ROW(1) early", in_phase(PHASE_ROW, 1), PHASE_ROW, 1, 40),
+        ("COL(3)", in_phase(PHASE_COL, 3), PHASE_COL, 3, 20),
+        ("DRAIN after ROW(2)", lambda phase, level: phase == PHASE_DRAIN and level == 2, PHASE_DRAIN, 2, 0),
+        ("ROW(1) in its first two rows", in_phase(PHASE_ROW, 1), PHASE_ROW, 1, 10),
         ("ROW(1) mid-tile", in_phase(PHASE_ROW, 1), PHASE_ROW, 1, 500),
+        ("COL(1), the flush", in_phase(PHASE_COL, 1), PHASE_COL, 1, 20),
     ]
     env, trace = await start_abort_env(dut, len(targets) * 2 * tile_cycles(cfg, 3) + 20000)
     await env.begin(cfg)
@@ -254,14 +260,25 @@ async def test_abort_in_passes(dut):
         if index % 2:
             env.sink.random_ready(0.6, SEED + 60 + index)
         env.source.start([beat_run(beats, label), good])
-        await wait_for_phase(env, accept, label, max_cycles=tile_cycles(cfg, 3))
+        _, _, entered_cycle = await wait_for_phase(env, accept, label, max_cycles=tile_cycles(cfg, 3))
         await env.cycles(delay)
-        _, phase = await abort_now(env, trace, label)
+        pulse, phase = await abort_now(env, trace, label)
         check_pulse_phase(label, phase, phase_code, level)
+        if name.startswith("ROW(1) in its first two rows"):
+            # ROW(1)'s first read is at or after its first cycle, so this
+            # pulse comes before the first read of row 2.
+            assert pulse - entered_cycle < two_rows, (
+                f"bench could not place {label}: pulse {pulse - entered_cycle} cycles into ROW(1), wanted < {two_rows}"
+            )
         await wait_closed(env, label, max_cycles=tile_cycles(cfg, 3))
         tile = env.scoreboard.tile(label)
-        env.log.info(f"{label}: {tile.body} pixels before the marker")
-        if phase_code != PHASE_ROW or level != 1:
+        fewest, most = idwt_model.aborted_prefix_range(cfg, phase_code, level)
+        env.log.info(f"{label}: {tile.body} pixels before the marker (model range {fewest} .. {most})")
+        assert fewest <= tile.body <= most, (
+            f"{label}: {tile.body} pixels before the marker, expected {fewest} .. {most} for this pass"
+        )
+        if name.startswith("ROW(1) in its first two rows"):
+            # The vertical unit lets out row r only once input row r + 2 has come.
             assert tile.body == 0, f"{label}: {tile.body} pixels before the marker, expected the marker alone"
         await wait_closed(env, good.label, max_cycles=tile_cycles(cfg, 4))
         env.sink.always_ready()
@@ -270,6 +287,8 @@ async def test_abort_in_passes(dut):
         await check_counts(env, tiles, aborts, label)
     mid = env.scoreboard.tile("ABORT in ROW(1) mid-tile")
     assert 0 < mid.body < cfg.width * cfg.height, f"ABORT mid-ROW(1) sent {mid.body} pixels, expected a proper prefix"
+    flush = env.scoreboard.tile("ABORT in COL(1), the flush")
+    assert flush.body < cfg.width * cfg.height, f"ABORT in the flush sent {flush.body} pixels, expected a proper prefix"
     await env.finish()
 
 
@@ -325,7 +344,8 @@ def load_done_cycles(trace, first):
 
 
 def handover_cycles(trace, first):
-    """Cycles from `first` on in which the sequencer hands a tile's final pair to the output unit."""
+    """Cycles from `first` on in which the sequencer hands a tile's final pair
+    (COL(1)'s final flush token) to the vertical unit."""
     return [cycle for cycle in trace.high_cycles("iseq_pix_last", first) if trace.at("iseq_pix_valid", cycle)]
 
 
@@ -391,12 +411,14 @@ async def test_abort_on_load_done(dut):
 
 @cocotb.test()
 async def test_abort_after_last_read(dut):
-    """ABORT swept over the last cycles of ROW(1) before the final pair is
-    handed to the output unit, and just after: a prefix then the marker, the
-    whole tile with pix_last then the marker (ABORT after the last read), or,
-    once the final pair is handed over, the whole tile and no marker. The
-    outcomes follow in that order, TILE_CNT and ABORT_CNT count each, and the
-    whole-tile-then-marker outcome occurs."""
+    """ABORT swept over the last cycles of COL(1), the flush, before the final
+    flush token is handed to the vertical unit (the hand-over of the tile's
+    final pixel pair: iseq_pix_valid with iseq_pix_last), and just after: a
+    prefix then the marker, the whole tile with pix_last then the marker
+    (ABORT after the last token is issued, TOKEN_LAT = 10 cycles before its
+    hand-over), or, once the final token is handed over, the whole tile and
+    no marker. The outcomes follow in that order, TILE_CNT and ABORT_CNT
+    count each, and the whole-tile-then-marker outcome occurs."""
     cfg = TileConfig(16, 16, 2)
     sweep = range(-16, 4)
     env, trace = await start_abort_env(dut, (2 * len(sweep) + 2) * tile_cycles(cfg, 2) + 40000)

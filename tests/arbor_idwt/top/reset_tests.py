@@ -1,5 +1,6 @@
 """Top-level cocotb tests of arbor_idwt's reset in operation: rst_n in LOAD,
-in the passes (COL with pix_ready low, ROW(1) with pixels flowing, DRAIN),
+in the passes (COL(L), ROW(1) with pix_ready low and with pixels flowing,
+COL(1), the flush, and DRAIN),
 in DISCARD, in MARK and in BOUND while the bitmap clear runs. After each
 release the block is idle with reset values, and the next programmed tile
 is exact, also when it writes the positions the cut tile had marked in the
@@ -90,13 +91,14 @@ async def test_reset_in_load(dut):
 async def test_reset_in_passes(dut):
     """rst_n in COL(L), in ROW(1) with pix_ready low (FIFO full, reads waiting
     for credits), in ROW(1) with pixels flowing (what came before it is a
-    prefix of the tile's stream) and in DRAIN: each time idle with reset
-    values after release, and the next tile exact."""
+    prefix of the tile's stream), in COL(1), the flush, and in DRAIN: each
+    time idle with reset values after release, and the next tile exact."""
     cfg = TileConfig(32, 32, 3)
     points = [
         ("COL(3)", in_phase(PHASE_COL, 3), True, 30),
         ("ROW(1) with pix_ready low", in_phase(PHASE_ROW, 1), False, 300),
         ("ROW(1) with pixels flowing", in_phase(PHASE_ROW, 1), True, 100),
+        ("COL(1), the flush", in_phase(PHASE_COL, 1), True, 10),
         ("DRAIN", in_phase(PHASE_DRAIN), True, 0),
     ]
     env = await start_env(dut, len(points) * 3 * tile_cycles(cfg, 2) + 20000)

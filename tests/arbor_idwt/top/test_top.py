@@ -23,6 +23,7 @@ TEST_MODULES = {
     ],
     "arbor_idwt.top.tile_tests": [
         "test_cases",
+        "test_smallest_example",
         "test_backpressure_rows",
         "test_backpressure_random",
         "test_cycle_budget",
@@ -68,6 +69,7 @@ DIRECTED_8 = [testcase for testcases in TEST_MODULES.values() for testcase in te
 # changes and writes on the last beat, errors, aborts and reset in operation.
 DIRECTED_12 = [
     "test_registers_after_reset",
+    "test_smallest_example",
     "test_cycle_budget",
     "test_backpressure_random",
     "test_update_back_to_back",

@@ -6,8 +6,27 @@ the cycle budget.
 
 import cocotb
 
-from arbor_idwt.model.idwt_model import ORDER_EMISSION, ORDER_RANDOM, ORDER_RESOLUTION, TileConfig
-from arbor_idwt.tb.apb_regs import STICKY_CLIP, STICKY_TILE_DONE
+from arbor_idwt.model.idwt_model import (
+    BAND_HH,
+    BAND_HL,
+    BAND_LH,
+    BAND_LL,
+    LANES_GRAY,
+    ORDER_EMISSION,
+    ORDER_RANDOM,
+    ORDER_RESOLUTION,
+    TileConfig,
+)
+from arbor_idwt.tb.apb_regs import (
+    CMD_START,
+    REG_CFG,
+    REG_CMD,
+    REG_SIZE,
+    STICKY_CLIP,
+    STICKY_TILE_DONE,
+    cfg_word,
+    size_word,
+)
 from arbor_idwt.tb.env import (
     BUDGET_BOUNDARY,
     BUDGET_CHANGE_COST,
@@ -75,6 +94,63 @@ async def test_cases(dut):
     env.report_cycles()
     await check_counts(env, len(cases), 0, "case list")
     await check_waiting_for_beats(env, "case list")
+
+
+# ---------------------------------------------------------------------------
+# The specification's smallest example
+# ---------------------------------------------------------------------------
+
+# The register values of the example, from the register map: CFG [0] ENABLE,
+# [1] SIGNED, [2] RCT, [3] GRAY, [11:8] LEVELS; SIZE [15:0] WIDTH, [31:16]
+# HEIGHT; CMD [0] START.
+SMALLEST_CFG_WORD = 0x0000010B  # ENABLE, SIGNED, GRAY, LEVELS 1, RCT 0
+SMALLEST_SIZE_WORD = 0x00080008  # 8 x 8
+
+
+@cocotb.test()
+async def test_smallest_example(dut):
+    """The smallest example of the specification (section Inverse transform):
+    after reset, CFG = 0x10B, SIZE = 0x00080008, CMD = START, then the 64
+    beats of an 8 x 8 GRAY tile at one level in arbor-dwt's emission order,
+    whose only non-zero coefficients are LL(0,0) = 2, HL(0,0) = -1 and
+    HH(0,0) = 1 (LH(0,0) = 0). Every pixel against the model; pixel (0, 0)
+    is 2 (signed), (0, 1) and (1, 0) are 0, and so is every other one. The
+    columns-then-rows inverse of the previous release gives 3, -1 and 1
+    there."""
+    cfg = idwt_cases.SMALLEST_EXAMPLE_CONFIG
+    assert cfg_word(cfg) == SMALLEST_CFG_WORD and size_word(cfg) == SMALLEST_SIZE_WORD, "bench: register encodings"
+    env = await start_env(dut, tile_cycles(cfg, 4) + 5000)
+    await env.regs.write(REG_CFG, SMALLEST_CFG_WORD)
+    await env.regs.write(REG_SIZE, SMALLEST_SIZE_WORD)
+    await env.regs.write(REG_CMD, CMD_START)
+    # START validates and applies the set (CFG_LAT = 2 cycles after the pulse).
+    await env.cycles(10)
+    await env.check_active(cfg, "smallest example: the active set after START")
+    beats = idwt_cases.smallest_example_beats()
+    # The beats as arbor-dwt's emission order puts them: row 0 of the level
+    # array is LL(0,0), HL(0,0), LL(0,1), HL(0,1), ..; row 1 LH(0,0), HH(0,0), ..
+    assert len(beats) == 64 and all(beat.lanes == LANES_GRAY for beat in beats)
+    assert [beat[:6] for beat in beats[:2]] == [((2, 0, 0), LANES_GRAY, 1, BAND_LL, 0, 0), ((-1, 0, 0), LANES_GRAY, 1, BAND_HL, 0, 0)]
+    assert [beat[:6] for beat in beats[8:10]] == [((0, 0, 0), LANES_GRAY, 1, BAND_LH, 0, 0), ((1, 0, 0), LANES_GRAY, 1, BAND_HH, 0, 0)]
+    assert sum(abs(beat.data[0]) for beat in beats) == 4 and [beat.last for beat in beats] == [0] * 63 + [1]
+    run = env.run_of(beats, cfg, "smallest example")
+    codes = run.expected.codes
+    assert (codes[0, 0, 0], codes[0, 1, 0], codes[1, 0, 0]) == (2, 0, 0), "bench: the model misses the example"
+    assert int(abs(codes).sum()) == 2, "bench: the model gives another non-zero pixel"
+    first_pixel = len(env.monitor.pixels)
+    env.source.start([run])
+    await wait_closed(env, run.label, max_cycles=tile_cycles(cfg, 4))
+    await env.finish()
+    pixels = env.monitor.pixels[first_pixel:]
+    assert len(pixels) == 64, f"smallest example: {len(pixels)} pixels, expected 64"
+    got = {(index // 8, index % 8): tuple(pixel.data) for index, pixel in enumerate(pixels)}
+    for position in ((0, 0), (0, 1), (1, 0)):
+        want = (2, 0, 0) if position == (0, 0) else (0, 0, 0)
+        assert got[position] == want, f"smallest example: pixel {position} = {got[position]}, expected {want}"
+    assert [pixel.last for pixel in pixels] == [0] * 63 + [1] and not any(pixel.abort for pixel in pixels)
+    await env.check_sticky(STICKY_TILE_DONE, "smallest example")
+    await check_counts(env, 1, 0, "smallest example")
+    await check_waiting_for_beats(env, "smallest example")
 
 
 # ---------------------------------------------------------------------------
