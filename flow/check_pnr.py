@@ -5,14 +5,17 @@ Given the run's results folder (<work>/results/asap7/arbor_dwt/<variant>),
 reads the logs and reports beside it and fails unless every net is routed
 (global route without overflow, detailed route complete, the final database
 fully routed), the detailed router ends with zero DRC violations, and the
-worst setup slack at the slow corner (WC) and the worst hold slack at the
-fast corner (BC) on the final database with extracted parasitics are not
-negative (6_signoff_corners.rpt, written by flow/signoff_sta.tcl). Prints
-cells, area, utilisation, both slacks with their worst paths, and the clock.
-A missing file, a missing section or a line that does not parse fails.
+worst setup slack and the worst hold slack, each at the slow corner (WC) and
+at the fast corner (BC), on the final database with extracted parasitics are
+not negative (6_signoff_corners.rpt, written by flow/signoff_sta.tcl). Prints
+cells, area, utilisation, the four slacks with their worst paths, the worst
+hold slack from the input ports other than the reset, to the output ports
+and from the reset at each corner, and the clock. A missing file, a missing section, a check that timed
+no path or a line that does not parse fails.
 """
 
 import json
+import math
 import re
 import sys
 from pathlib import Path
@@ -20,6 +23,13 @@ from pathlib import Path
 # The requirement's clock: 400 MHz. The check fails on any other period, so
 # a relaxed constraint cannot pass.
 REQUIRED_PERIOD_PS = 2500.0
+
+# Both checks at both corners are signed off: setup and hold at the slow
+# corner (WC) and at the fast one (BC).
+SIGNOFF_CHECKS = (("setup", "WC"), ("hold", "WC"), ("setup", "BC"), ("hold", "BC"))
+# The port groups whose worst hold slack the report names at each corner:
+# the inputs other than the reset, the outputs, the reset.
+PORT_GROUPS = ("inputs", "outputs", "reset")
 
 
 class CheckError(Exception):
@@ -116,22 +126,41 @@ def parse_signoff(reports, results, failures):
     if routed != "1":
         failures.append("final database: not every net is routed (design_is_routed)")
     checks = {}
-    for check, corner in (("setup", "WC"), ("hold", "BC")):
-        match = one(
-            rf"^signoff {check} {corner} slack (-?[\d.]+) start (\S+) end (\S+)$",
-            text,
-            report_path.name,
-        )
+    for check, corner in SIGNOFF_CHECKS:
+        checks[(check, corner)] = slack_line(text, f"{check} {corner}", report_path.name, failures)
+    ports = {}
+    for corner in ("WC", "BC"):
+        for group in PORT_GROUPS:
+            ports[(corner, group)] = slack_line(text, f"hold {corner} {group}", report_path.name, failures)
+    return period, checks, ports
+
+
+def slack_line(text, label, where, failures):
+    """The slack, startpoint and endpoint of one "signoff <label>" line, or
+    None after recording the failure when the line is missing, repeated,
+    reports no timed path or does not parse; a negative slack fails."""
+    # "hold WC" must not take the lines of "hold WC inputs" and the like.
+    lines = re.findall(rf"^signoff {re.escape(label)} ((?:slack|none)\b.*)$", text, re.MULTILINE)
+    if len(lines) != 1:
+        failures.append(f"{label}: {len(lines)} lines in {where}, not one")
+        return None
+    if lines[0].strip() == "none":
+        failures.append(f"{label}: no timed path")
+        return None
+    match = re.fullmatch(r"slack (\S+) start (\S+) end (\S+)", lines[0].strip())
+    if not match:
+        failures.append(f"{label}: line does not parse: {lines[0]!r}")
+        return None
+    try:
         slack = float(match.group(1))
-        checks[check] = (corner, slack, match.group(2), match.group(3))
-        if slack < 0:
-            failures.append(f"{check} at {corner}: slack {slack:.2f} ps, {match.group(2)} -> {match.group(3)}")
-    # The other corner of each check, for reference (not signed off there).
-    reference = {}
-    for check, corner in (("setup", "BC"), ("hold", "WC")):
-        match = one(rf"^signoff {check} {corner} slack (-?[\d.]+) start ", text, report_path.name)
-        reference[check] = (corner, float(match.group(1)))
-    return period, checks, reference
+    except ValueError:
+        slack = None
+    if slack is None or not math.isfinite(slack):
+        failures.append(f"{label}: slack {match.group(1)!r} is not a number")
+        return None
+    if slack < 0:
+        failures.append(f"{label}: slack {slack:.2f} ps, {match.group(2)} -> {match.group(3)}")
+    return slack, match.group(2), match.group(3)
 
 
 def figures(logs):
@@ -163,7 +192,7 @@ def main():
     try:
         routed_nets, overflow = check_global_route(logs, failures)
         violations = check_detailed_route(logs, reports, failures)
-        period, checks, reference = parse_signoff(reports, results, failures)
+        period, checks, ports = parse_signoff(reports, results, failures)
         design = figures(logs)
     except (CheckError, json.JSONDecodeError, OSError) as error:
         print(f"check_pnr: FAIL: {error}", file=sys.stderr)
@@ -178,10 +207,18 @@ def main():
     print(f"  utilisation     {100 * design['utilization']:.1f} %")
     print(f"  global route    {routed_nets} nets, overflow {overflow}")
     print(f"  detailed route  {violations} DRC violations")
-    for check, (corner, slack, start, end) in checks.items():
-        print(f"  {check:5} at {corner}     worst slack {slack:.2f} ps: {start} -> {end}")
-    for check, (corner, slack) in reference.items():
-        print(f"  ({check} at {corner}: {slack:.2f} ps, for reference)")
+    for (check, corner), figure in checks.items():
+        if figure is None:
+            print(f"  {check:5} at {corner}     no figure")
+        else:
+            slack, start, end = figure
+            print(f"  {check:5} at {corner}     worst slack {slack:.2f} ps: {start} -> {end}")
+    for (corner, group), figure in ports.items():
+        if figure is None:
+            print(f"  hold  at {corner} {group:7} no figure")
+        else:
+            slack, start, end = figure
+            print(f"  hold  at {corner} {group:7} worst slack {slack:.2f} ps: {start} -> {end}")
     if failures:
         for failure in failures:
             print(f"check_pnr: FAIL: {failure}", file=sys.stderr)

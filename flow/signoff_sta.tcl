@@ -1,7 +1,8 @@
-# Sign-off timing of the finished layout, one corner per check: setup at the
-# slow corner (WC), hold at the fast one (BC), on the routed database with
-# the extracted parasitics. The flow's own reports give the worst slack over
-# all corners together; this names the corner of each figure. Run by
+# Sign-off timing of the finished layout at both corners: setup and hold
+# at the slow corner (WC) and at the fast one (BC), on the routed database
+# with the extracted parasitics. The flow's own reports give the worst slack
+# over all corners together; this names the corner of each figure, and the
+# worst hold slack of the paths that start or end at the ports. Run by
 # `make pnr-check` through the flow's `run` target, so that the flow's
 # settings (corners, Liberty files, results folder) are those of the layout.
 
@@ -59,27 +60,48 @@ set out [open $report a]
 puts $out "signoff check_setup end"
 close $out
 
-# One line per check: corner, slack in ps, startpoint and endpoint of the
-# worst path; the sign-off pair (setup at WC, hold at BC) with the full
-# reports of its five worst paths, the other corner of each for reference.
-foreach {scene delay check detail} {WC max setup 1 BC min hold 1 BC max setup 0 WC min hold 0} {
+# One line per check and corner: slack in ps, startpoint and endpoint of the
+# worst path, then the full reports of the five worst paths. Hold includes
+# the removal checks of the asynchronous reset pins. All four are signed off.
+proc signoff_line { label delay scene args } {
+  global report
   set worst [lindex [find_timing_paths -path_delay $delay -scenes $scene -sort_by_slack \
-    -group_path_count 1] 0]
+    -group_path_count 1 {*}$args] 0]
   set out [open $report a]
   if { $worst eq "" } {
-    puts $out "signoff $check $scene none"
-    close $out
-    continue
+    puts $out "signoff $label none"
+  } else {
+    set start [get_full_name [[[$worst path] start_path] pin]]
+    set end [get_full_name [$worst pin]]
+    # Slack in the Liberty time unit of the standard cells (ps).
+    puts $out [format "signoff %s slack %s start %s end %s" $label \
+      [sta::format_time [$worst slack] 2] $start $end]
   }
-  set start [get_full_name [[[$worst path] start_path] pin]]
-  set end [get_full_name [$worst pin]]
-  # Slack in the Liberty time unit of the standard cells (ps).
-  puts $out [format "signoff %s %s slack %s start %s end %s" $check $scene \
-    [sta::format_time [$worst slack] 2] $start $end]
   close $out
-  if { $detail } {
+  return $worst
+}
+
+foreach {scene delay check} {WC max setup WC min hold BC max setup BC min hold} {
+  if { [signoff_line "$check $scene" $delay $scene] ne "" } {
     report_checks -path_delay $delay -scenes $scene -group_path_count 5 -sort_by_slack \
       -fields {slew cap input net fanout} -format full_clock_expanded >> $report
   }
+}
+
+# The worst hold slack of each port group at each corner: from the inputs
+# other than the reset, to the outputs, and from the reset (its release, a
+# removal check). These are part of the figures above, named apart because
+# the port delays' minimum figures set them.
+set reset_port [get_ports rst_n]
+set other_inputs {}
+foreach port [all_inputs -no_clocks] {
+  if { [get_full_name $port] ne "rst_n" } {
+    lappend other_inputs $port
+  }
+}
+foreach scene {WC BC} {
+  signoff_line "hold $scene inputs" min $scene -from $other_inputs
+  signoff_line "hold $scene outputs" min $scene -to [all_outputs]
+  signoff_line "hold $scene reset" min $scene -from $reset_port
 }
 puts "signoff: wrote $report"
