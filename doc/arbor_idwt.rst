@@ -845,12 +845,12 @@ State. Per column c the unit keeps three COEF_W values in word c of its
 lane's state file: ``xe`` (the latest even result x[2n], before H row n
 has run x[2n-2]), ``hp`` (the latest H, H[n-1] before H row n) and ``lc``
 (the latest L). Bits ``[COEF_W-1:0]`` hold xe, ``[2 COEF_W-1:COEF_W]`` hp,
-``[3 COEF_W-1:2 COEF_W]`` lc; the bits above are written zero and never
-read. An L row writes lc (mask of the lc field); an H row writes xe = x[2n]
-and hp = H[n] (mask of those two fields); flush rows write nothing. Every
-value a row uses was written by an earlier row of the same tile (L row 0 and
-H row 0 do not use xe or hp), so nothing is cleared between tiles and an
-aborted tile leaves nothing the next tile reads.
+``[3 COEF_W-1:2 COEF_W]`` lc; the bits above are never written (mask 0)
+and never read. An L row writes lc (mask of the lc field); an H row writes
+xe = x[2n] and hp = H[n] (mask of those two fields); flush rows write
+nothing. Every value a row uses was written by an earlier row of the same
+tile (L row 0 and H row 0 do not use xe or hp), so nothing is cleared
+between tiles and an aborted tile leaves nothing the next tile reads.
 
 Input. The sequencer marks every ROW(1) engine pair and every flush token
 in the cycle the pair (or the token) is due at the unit (``iseq_vl_valid``
@@ -861,7 +861,9 @@ its two columns: column 2q issues in the pair's cycle u, column 2q + 1 at
 u + 1.
 
 Pipeline, per column issued at cycle a (a = u or u + 1), one
-carry-propagate adder per stage:
+carry-propagate adder per stage (as in the engines, a 3:2 compressor for the
+constant 2 in v3, the hl operand mux before it, and the overflow test and
+saturation mux after the adder, are allowed):
 
 ===== ==== ================================================================
 cycle name work
@@ -1066,8 +1068,9 @@ incoming abort marker          tile discarded, MARK_ERR, marker (the
                                incoming marker is the tile's end)
 ABORT during LOAD              tile discarded, marker; beats dropped through
                                the tile's end
-ABORT during COL, ROW, DRAIN   no further reads; every pixel of a read
-                               already issued leaves; then the marker
+ABORT during COL, ROW, DRAIN   no further reads or flush tokens; every
+                               pixel of a read or token already issued
+                               leaves; then the marker
 unmapped APB address           PSLVERR, read data zero, no side effect
 START while BUSY               ignored, START_ERR
 illegal set at START or        rejected whole, old set stays, CFG_ERR
@@ -1608,8 +1611,7 @@ arbor_idwt_mem_chk        one owner drives each bank port; ownership
                           tags; credits conserved (credits, reserved pixels
                           not yet in the FIFO and FIFO occupancy add up to
                           OUT_FIFO_DEPTH); the vertical unit's ROW(1)
-                          pairs are engine pairs of context 0 and its flush
-                          tokens come with no engine pair. It reads, by
+                          pairs are engine pairs of context 0. It reads, by
                           hierarchical name,
                           ``u_seq.iseq_otag_valid``, ``_ctx``, ``_tail``
                           (the tag of this cycle's engine pair),

@@ -132,7 +132,7 @@ module arbor_idwt_seq (
   localparam [STATE_W-1:0] ST_DISCARD = 4'd5;
   localparam [STATE_W-1:0] ST_ROW = 4'd6;
   localparam [STATE_W-1:0] ST_COL = 4'd7;
-  localparam [STATE_W-1:0] ST_DRAIN = 4'd8;  // pass barrier, or the final pair
+  localparam [STATE_W-1:0] ST_DRAIN = 4'd8;  // pass barrier, or the final flush token
   localparam [STATE_W-1:0] ST_FLUSH = 4'd9;  // abort: issued reads complete
   localparam [STATE_W-1:0] ST_MARK = 4'd10;
 
@@ -361,9 +361,9 @@ module arbor_idwt_seq (
       & iseq_credit_has_2) | ((iseq_rd_reserve == RES_LAST) & iseq_credit_has_4);
 
   // Everything a pass started is done but for a write now on the port: no
-  // read in flight, no pair to come, the write queue empty. In the cycle it
-  // first holds, the last write is performed, so a read issued now (on the
-  // port next cycle) sees every word written.
+  // read in flight, no flush token in flight, no pair to come, the write
+  // queue empty. In the cycle it first holds, the last write is performed,
+  // so a read issued now (on the port next cycle) sees every word written.
   wire iseq_pipe_idle = ~(iseq_rd_s0 | iseq_rd_s1 | iseq_rd_s2 | iseq_rd_s3) & ~(|iseq_tok_valid_q)
       & ~(|{iseq_tag_s0[TG_TAIL:TG_PAIR], iseq_tag_s1[TG_TAIL:TG_PAIR],
             iseq_tag_s2[TG_TAIL:TG_PAIR], iseq_tag_s3[TG_TAIL:TG_PAIR]})
@@ -372,7 +372,9 @@ module arbor_idwt_seq (
 
   // Reads are decided in write slots (the port holds them in the read slot
   // after). The first read of a pass after the first is decided in DRAIN,
-  // at the barrier; none is issued in the cycle of an ABORT.
+  // at the barrier, but COL(1)'s first token is decided in COL (ROW(1)
+  // writes nothing, so it needs no barrier); none is issued in the cycle of
+  // an ABORT.
   wire iseq_rd_allowed = iseq_state_reading | ((iseq_state_q == ST_DRAIN) & ~iseq_tile_final_q
       & iseq_pipe_idle);
   wire iseq_rd_issue = iseq_rd_allowed & (iseq_slot_q == SLOT_WRITE) & ~ireg_abort

@@ -132,7 +132,7 @@ module arbor_idwt_vlift (
   wire ivl_issue_v0 = iseq_vl_valid | ivl_second_q;
   wire [CT_W-1:0] ivl_ctl_v0 = iseq_vl_valid ? ivl_in_ctl : ivl_held_ctl_q;
   wire [POS_W-1:0] ivl_pair_v0 = iseq_vl_valid ? iseq_vl_pair : ivl_held_pair_q;
-  wire [COEF_BUS_W-1:0] ivl_d_v0 = iseq_vl_valid ? ilift_even : ivl_held_odd_q;
+  wire [COEF_BUS_W-1:0] ivl_sample_v0 = iseq_vl_valid ? ilift_even : ivl_held_odd_q;
   // Tile column 2q or 2q + 1: the state word.
   wire [VL_RF_ADDR_W-1:0] ivl_addr_v0 = {ivl_pair_v0, ivl_ctl_v0[CT_SECOND]};
 
@@ -153,8 +153,8 @@ module arbor_idwt_vlift (
   end
 
   // ---------------------------------------------------------------------------
-  // Column control through v1 .. v6 (reset) and the state word address
-  // through v4 (payload).
+  // Column valid through v1 .. v6 (reset); the column's control and state
+  // word address alongside it (payload, unreset).
   // ---------------------------------------------------------------------------
   reg [STAGES:1] ivl_valid_q;
   reg [CT_W-1:0] ivl_ctl_q[1:STAGES];
@@ -163,23 +163,24 @@ module arbor_idwt_vlift (
   reg [VL_RF_ADDR_W-1:0] ivl_addr_v3;
   reg [VL_RF_ADDR_W-1:0] ivl_addr_v4;
 
-  integer stage;
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       ivl_valid_q <= {STAGES{1'b0}};
-      for (stage = 1; stage <= STAGES; stage = stage + 1) begin
-        ivl_ctl_q[stage] <= {CT_W{1'b0}};
-      end
     end else begin
-      ivl_valid_q  <= {ivl_valid_q[STAGES-1:1], ivl_issue_v0};
-      ivl_ctl_q[1] <= ivl_ctl_v0;
-      for (stage = 2; stage <= STAGES; stage = stage + 1) begin
-        ivl_ctl_q[stage] <= ivl_ctl_q[stage-1];
-      end
+      ivl_valid_q <= {ivl_valid_q[STAGES-1:1], ivl_issue_v0};
     end
   end
 
+  // The control is a column's payload like its sample: every use is
+  // qualified by the stage's ivl_valid_q bit, so a value loaded in a cycle
+  // without an issue (from the unreset held control, or at power-up) is
+  // never acted on, and a reset would buy nothing.
+  integer stage;
   always @(posedge clk) begin
+    ivl_ctl_q[1] <= ivl_ctl_v0;
+    for (stage = 2; stage <= STAGES; stage = stage + 1) begin
+      ivl_ctl_q[stage] <= ivl_ctl_q[stage-1];
+    end
     ivl_addr_v1 <= ivl_addr_v0;
     ivl_addr_v2 <= ivl_addr_v1;
     ivl_addr_v3 <= ivl_addr_v2;
@@ -214,10 +215,10 @@ module arbor_idwt_vlift (
   // Lane datapaths. Flat buses, lane l at slice l; per stage one
   // carry-propagate adder at most, saturation a mux after it.
   // ---------------------------------------------------------------------------
-  reg [COEF_BUS_W-1:0] ivl_d_v1;
-  reg [COEF_BUS_W-1:0] ivl_d_v2;
-  reg [COEF_BUS_W-1:0] ivl_d_v3;
-  reg [COEF_BUS_W-1:0] ivl_d_v4;
+  reg [COEF_BUS_W-1:0] ivl_sample_v1;
+  reg [COEF_BUS_W-1:0] ivl_sample_v2;
+  reg [COEF_BUS_W-1:0] ivl_sample_v3;
+  reg [COEF_BUS_W-1:0] ivl_sample_v4;
   reg [LANES*VL_STATE_W-1:0] ivl_state_v3;  // the column's state word, registered
   reg [COEF_BUS_W-1:0] ivl_uquarter_v4;  // floor((hl + d + 2) / 4)
   reg [COEF_BUS_W-1:0] ivl_lc_v4;
@@ -247,17 +248,20 @@ module arbor_idwt_vlift (
   generate
     for (lane = 0; lane < LANES; lane = lane + 1) begin : g_lane
       // v3: usum = hl + d + 2, hl = d in row pair 0 (H[-1] = H[0]), else hp.
-      wire [COEF_W-1:0] ivl_d3 = ivl_d_v3[lane*COEF_W+:COEF_W];
-      wire [COEF_W-1:0] ivl_hp3 = ivl_state_v3[lane*VL_STATE_W+VL_HP_LSB+:COEF_W];
-      wire [COEF_W-1:0] ivl_hl3 = ivl_ctl_v3[CT_TOP] ? ivl_d3 : ivl_hp3;
-      assign ivl_hleft_d[lane*COEF_W+:COEF_W] = ivl_hl3;
-      assign ivl_usum_d[lane*(COEF_W+2)+:COEF_W+2] = {{2{ivl_hl3[COEF_W-1]}}, ivl_hl3}
-          + {{2{ivl_d3[COEF_W-1]}}, ivl_d3} + STEP1_ROUND;
+      wire [COEF_W-1:0] ivl_lane_sample_v3 = ivl_sample_v3[lane*COEF_W+:COEF_W];
+      wire [COEF_W-1:0] ivl_lane_hp_v3 = ivl_state_v3[lane*VL_STATE_W+VL_HP_LSB+:COEF_W];
+      wire [COEF_W-1:0] ivl_lane_hleft_v3 = ivl_ctl_v3[CT_TOP]
+          ? ivl_lane_sample_v3 : ivl_lane_hp_v3;
+      assign ivl_hleft_d[lane*COEF_W+:COEF_W] = ivl_lane_hleft_v3;
+      assign ivl_usum_d[lane*(COEF_W+2)+:COEF_W+2] = {
+        {2{ivl_lane_hleft_v3[COEF_W-1]}}, ivl_lane_hleft_v3
+      } + {{2{ivl_lane_sample_v3[COEF_W-1]}}, ivl_lane_sample_v3} + STEP1_ROUND;
 
       // v4: xn = sat(lc - (usum >>> 2)); flush row B mirrors x[N] = x[N-2].
-      wire [COEF_W-1:0] ivl_lc4 = ivl_lc_v4[lane*COEF_W+:COEF_W];
-      wire [COEF_W-1:0] ivl_uq4 = ivl_uquarter_v4[lane*COEF_W+:COEF_W];
-      wire [  COEF_W:0] ivl_xn_full = {ivl_lc4[COEF_W-1], ivl_lc4} - {ivl_uq4[COEF_W-1], ivl_uq4};
+      wire [COEF_W-1:0] ivl_lane_lc_v4 = ivl_lc_v4[lane*COEF_W+:COEF_W];
+      wire [COEF_W-1:0] ivl_lane_uquarter_v4 = ivl_uquarter_v4[lane*COEF_W+:COEF_W];
+      wire [  COEF_W:0] ivl_xn_full = {ivl_lane_lc_v4[COEF_W-1], ivl_lane_lc_v4}
+          - {ivl_lane_uquarter_v4[COEF_W-1], ivl_lane_uquarter_v4};
       assign ivl_xn_full_d[lane*(COEF_W+1)+:COEF_W+1] = ivl_xn_full;
       assign ivl_xn_d[lane*COEF_W+:COEF_W] = ivl_ctl_v4[CT_FLUSH]
           ? ivl_xe_v4[lane*COEF_W+:COEF_W] : saturate(
@@ -266,22 +270,23 @@ module arbor_idwt_vlift (
       assign ivl_xn_sat_d[lane] = ivl_step1_used & (ivl_xn_full[COEF_W] != ivl_xn_full[COEF_W-1]);
       // The state word the row leaves: lc = d (L row) or xe = xn, hp = d
       // (H row), by the write mask.
-      wire [COEF_W-1:0] ivl_d4 = ivl_d_v4[lane*COEF_W+:COEF_W];
+      wire [COEF_W-1:0] ivl_lane_sample_v4 = ivl_sample_v4[lane*COEF_W+:COEF_W];
       assign ivl_wdata_d[lane*VL_RF_DATA_W+:VL_RF_DATA_W] = {
-        {PAD_W{1'b0}}, ivl_d4, ivl_d4, ivl_xn_d[lane*COEF_W+:COEF_W]
+        {PAD_W{1'b0}}, ivl_lane_sample_v4, ivl_lane_sample_v4, ivl_xn_d[lane*COEF_W+:COEF_W]
       };
 
       // v5: psum = xe + xn.
-      wire [COEF_W-1:0] ivl_xe5 = ivl_xe_v5[lane*COEF_W+:COEF_W];
-      wire [COEF_W-1:0] ivl_xn5 = ivl_xn_v5[lane*COEF_W+:COEF_W];
-      assign ivl_psum_d[lane*(COEF_W+1)+:COEF_W+1] = {ivl_xe5[COEF_W-1], ivl_xe5}
-          + {ivl_xn5[COEF_W-1], ivl_xn5};
+      wire [COEF_W-1:0] ivl_lane_xe_v5 = ivl_xe_v5[lane*COEF_W+:COEF_W];
+      wire [COEF_W-1:0] ivl_lane_xn_v5 = ivl_xn_v5[lane*COEF_W+:COEF_W];
+      assign ivl_psum_d[lane*(COEF_W+1)+:COEF_W+1] = {ivl_lane_xe_v5[COEF_W-1], ivl_lane_xe_v5}
+          + {ivl_lane_xn_v5[COEF_W-1], ivl_lane_xn_v5};
 
       // v6: xo = sat(hp + (psum >>> 1)); the column's output is xo after an
       // H row or flush row B, else xe (an L row, flush row A).
-      wire [COEF_W-1:0] ivl_hp6 = ivl_hp_v6[lane*COEF_W+:COEF_W];
-      wire [COEF_W-1:0] ivl_ph6 = ivl_phalf_v6[lane*COEF_W+:COEF_W];
-      wire [  COEF_W:0] ivl_xo_full = {ivl_hp6[COEF_W-1], ivl_hp6} + {ivl_ph6[COEF_W-1], ivl_ph6};
+      wire [COEF_W-1:0] ivl_lane_hp_v6 = ivl_hp_v6[lane*COEF_W+:COEF_W];
+      wire [COEF_W-1:0] ivl_lane_phalf_v6 = ivl_phalf_v6[lane*COEF_W+:COEF_W];
+      wire [  COEF_W:0] ivl_xo_full = {ivl_lane_hp_v6[COEF_W-1], ivl_lane_hp_v6}
+          + {ivl_lane_phalf_v6[COEF_W-1], ivl_lane_phalf_v6};
       assign ivl_xo_full_d[lane*(COEF_W+1)+:COEF_W+1] = ivl_xo_full;
       assign ivl_xo_d[lane*COEF_W+:COEF_W] = saturate(ivl_xo_full);
       assign ivl_xo_sat_d[lane] = ivl_step2_used & (ivl_xo_full[COEF_W] != ivl_xo_full[COEF_W-1]);
@@ -295,10 +300,10 @@ module arbor_idwt_vlift (
   // after its read.
   integer lane_index;
   always @(posedge clk) begin
-    ivl_d_v1 <= ivl_d_v0;
-    ivl_d_v2 <= ivl_d_v1;
-    ivl_d_v3 <= ivl_d_v2;
-    ivl_d_v4 <= ivl_d_v3;
+    ivl_sample_v1 <= ivl_sample_v0;
+    ivl_sample_v2 <= ivl_sample_v1;
+    ivl_sample_v3 <= ivl_sample_v2;
+    ivl_sample_v4 <= ivl_sample_v3;
     if (ivl_valid_v2) begin
       for (lane_index = 0; lane_index < LANES; lane_index = lane_index + 1) begin
         ivl_state_v3[lane_index*VL_STATE_W+:VL_STATE_W] <=

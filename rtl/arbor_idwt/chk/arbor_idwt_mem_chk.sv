@@ -1,9 +1,8 @@
-// arbor_idwt top-level checker: one owner drives each bank port and the
-// owner changes only between accesses; the three engines' valid, context and
-// tail match the sequencer's output tag, and the vertical unit's ROW(1)
-// pairs are engine pairs; and the output credits are conserved between the
-// sequencer's count and the output unit's FIFO.
-// Bound to the top level, which is the only place that sees all of them.
+// arbor_idwt top-level checker, bound to the top, the only place that sees
+// all of these: one owner drives each bank port, changing only between
+// accesses; the three engines match the sequencer's output tag, and the
+// vertical unit's ROW(1) pairs are engine pairs; the output credits are
+// conserved between the sequencer's count and the output unit's FIFO.
 
 module arbor_idwt_mem_chk (
     clk,
@@ -119,24 +118,17 @@ module arbor_idwt_mem_chk (
       iseq_otag_valid |-> ilift_tail == {LANES{iseq_otag_tail}})
   else $error("mem: engine tail %b where the tag has %b", ilift_tail, iseq_otag_tail);
 
-  // The vertical unit's rows are engine pairs of context 0; its flush
-  // tokens come with no engine pair, and the tile's final pair is a token.
+  // The vertical unit's rows are engine pairs of context 0, and the tile's
+  // final pair is a token (that a token never meets an engine pair, and the
+  // final flag comes only with a pair, the sequencer's checker asserts).
   a_vertical_pairs_are_pairs :
   assert property (@(posedge clk) disable iff (!rst_n) iseq_vl_valid && !iseq_vl_flush |->
       iseq_otag_valid && iseq_otag_ctx == '0 && !iseq_pix_last)
   else $error("mem: ROW(1) pair handed to the vertical unit without a matching engine pair");
 
-  a_tokens_without_pair :
-  assert property (@(posedge clk) disable iff (!rst_n) iseq_vl_flush |-> !iseq_otag_valid)
-  else $error("mem: flush token in the cycle of an engine pair");
-
   a_pixels_to_vertical_unit :
   assert property (@(posedge clk) disable iff (!rst_n) iseq_pix_valid |-> iseq_vl_valid)
   else $error("mem: pixel pair handed over outside the vertical unit's input");
-
-  a_pix_last_with_pair :
-  assert property (@(posedge clk) disable iff (!rst_n) iseq_pix_last |-> iseq_pix_valid)
-  else $error("mem: iseq_pix_last without iseq_pix_valid");
 
   // ---------------------------------------------------------------------------
   // Credits: free + reserved and not yet in the FIFO + in the FIFO + popped

@@ -1,8 +1,7 @@
-// arbor_idwt sequencer checker: FSM legal with only the table's transitions
-// and passes in order (ROW(L), COL(L), .., ROW(1), COL(1)); reads in read
-// slots, writes in write slots, both banks together, no bank access for a
-// flush token; no first read of a pass with a write of the last pending;
-// write queue within WQ_DEPTH; credits within OUT_FIFO_DEPTH, every
+// arbor_idwt sequencer checker: legal FSM steps and passes in order (ROW(L),
+// COL(L), .., ROW(1), COL(1)); reads and writes in their slots on both banks,
+// no bank access for a flush token, no first read of a pass with a write of
+// the last pending; write queue within WQ_DEPTH; credits within the FIFO, each
 // reservation covered and held for exactly the pixels still in flight.
 module arbor_idwt_seq_chk (
     clk,
@@ -87,6 +86,8 @@ module arbor_idwt_seq_chk (
   localparam int RD_STAGES = 4;
   localparam int TAG_STAGES = 4;
   localparam int TAIL_STAGES = 2;
+  localparam logic [LEVEL_W-1:0] LEVEL_ONE = 1;
+  localparam int PAIR_PIXELS = 2;  // pixels of a pair, a tail or a token
 
   input logic clk;
   // disable iff samples the asynchronous reset on the clock, as a checker
@@ -234,7 +235,7 @@ module arbor_idwt_seq_chk (
   seq_flush_straight_after_row1 :
   assert property (@(posedge clk) disable iff (!rst_n)
       chk_pass_entry && (iseq_state_q == ST_COL) |->
-          ((iseq_level == 1) == (chk_state_before_q == ST_ROW)))
+          ((iseq_level == LEVEL_ONE) == (chk_state_before_q == ST_ROW)))
   else $error("seq: COL(%0d) entered from state %0d", iseq_level, chk_state_before_q);
 
   seq_row_after_col :
@@ -246,7 +247,7 @@ module arbor_idwt_seq_chk (
   seq_boundary_after_col1 :
   assert property (@(posedge clk) disable iff (!rst_n)
       (iseq_state_q == ST_BND_CHECK) && (chk_state_before_q == ST_DRAIN) |->
-          chk_prev_col_q && (chk_prev_level_q == 1) && $past(
+          chk_prev_col_q && (chk_prev_level_q == LEVEL_ONE) && $past(
       iseq_pix_last
   ))
   else $error("seq: boundary from DRAIN without the final token of COL(1)");
@@ -351,7 +352,7 @@ module arbor_idwt_seq_chk (
 
   always_comb begin
     chk_taken = iseq_rd_issue ? int'(iseq_rd_reserve) : iseq_mark_send ? RESERVE_MARK : 0;
-    chk_handed = (iseq_pix_valid ? 2 : 0) + (iseq_mark ? 1 : 0);
+    chk_handed = (iseq_pix_valid ? PAIR_PIXELS : 0) + (iseq_mark ? RESERVE_MARK : 0);
     chk_in_pipeline = chk_handed;
     for (int stage = 0; stage < RD_STAGES; stage++) begin
       if (chk_rd_valid[stage] && chk_rd_pix[stage] && !chk_rd_first[stage]) begin
@@ -360,11 +361,12 @@ module arbor_idwt_seq_chk (
     end
     for (int stage = 0; stage < TAG_STAGES; stage++) begin
       if (chk_tag_pix[stage]) begin
-        chk_in_pipeline += (chk_tag_pair[stage] ? 2 : 0) + (chk_tag_tail[stage] ? 2 : 0);
+        chk_in_pipeline += (chk_tag_pair[stage] ? PAIR_PIXELS : 0)
+            + (chk_tag_tail[stage] ? PAIR_PIXELS : 0);
       end
     end
     for (int stage = 0; stage < TAIL_STAGES; stage++) begin
-      if (chk_tail_valid[stage] && chk_tail_pix[stage]) chk_in_pipeline += 2;
+      if (chk_tail_valid[stage] && chk_tail_pix[stage]) chk_in_pipeline += PAIR_PIXELS;
     end
     for (int stage = 0; stage < TOKEN_LAT; stage++) begin
       if (chk_tok_valid[stage]) chk_in_pipeline += RESERVE_MID;
@@ -407,7 +409,7 @@ module arbor_idwt_seq_chk (
 
   seq_pix_in_level1 :
   assert property (@(posedge clk) disable iff (!rst_n)
-      iseq_pix_valid |-> iseq_vl_valid && (iseq_level == 1)
+      iseq_pix_valid |-> iseq_vl_valid && (iseq_level == LEVEL_ONE)
       && (iseq_phase inside {PHASE_ROW, PHASE_COL, PHASE_DRAIN}))
   else $error("seq: pixel pair outside ROW(1) and its flush");
 

@@ -1,23 +1,24 @@
-// arbor_idwt vertical unit checker: every adder result is the full-width
-// value of its operands, or saturated to the bound of its sign with ivl_sat
-// due; pairs and tokens come at least two cycles apart; the state files are
-// never read while a write of the same word is pending or on the port, every
-// updating row writes its word once, and each read returns the word last
-// written; one pixel pair, and the marker, exactly VL_LAT after theirs.
+// arbor_idwt vertical unit checker: each adder result is the full-width value
+// of its operands, or saturated with ivl_sat due; state-file enables, masks and
+// read capture follow the unit's inputs; no read of a word whose write is
+// pending, and each read returns the word last written; one pixel pair, and
+// the marker, exactly VL_LAT after theirs.
 module arbor_idwt_vlift_chk (
     clk,
     rst_n,
     iseq_vl_valid,
     iseq_vl_flush,
+    iseq_vl_odd,
     iseq_pix_valid,
     iseq_pix_last,
     iseq_mark,
+    ilift_even,
+    ilift_odd,
     ilift_sat,
     ivl_second_q,
     ivl_valid_q,
     ivl_ctl_v1,
     ivl_ctl_v4,
-    ivl_ctl_v5,
     ivl_ctl_v6,
     ivl_addr_v3,
     ivl_rf_ren,
@@ -28,7 +29,7 @@ module arbor_idwt_vlift_chk (
     ivl_rf_wmask,
     ivl_state_v3,
     ivl_hleft_d,
-    ivl_d_v3,
+    ivl_sample_v3,
     ivl_usum_d,
     ivl_uquarter_v4,
     ivl_lc_v4,
@@ -63,6 +64,19 @@ module arbor_idwt_vlift_chk (
   localparam int FIELDS = 3;
   localparam int SAT_HI = COEF_MAX;
   localparam int SAT_LO = COEF_MIN;
+  // State-file write masks by the field layout: an L row writes lc, an H row
+  // xe and hp.
+  localparam logic [VL_RF_DATA_W-1:0] FIELD_ONES = {
+    {(VL_RF_DATA_W - COEF_W) {1'b0}}, {COEF_W{1'b1}}
+  };
+  localparam logic [VL_RF_DATA_W-1:0] MASK_L_ROW = FIELD_ONES << VL_LC_LSB;
+  localparam logic [VL_RF_DATA_W-1:0] MASK_H_ROW = (FIELD_ONES << VL_XE_LSB)
+      | (FIELD_ONES << VL_HP_LSB);
+  // Stages of a column from its issue: the state-file read on the port, the
+  // registered read word, the write on the port.
+  localparam int READ_STAGE = 1;
+  localparam int STATE_STAGE = 3;
+  localparam int WRITE_STAGE = 5;
 
   if (VL_STATE_W > VL_RF_DATA_W) begin : g_state_too_wide
     $error(
@@ -80,15 +94,17 @@ module arbor_idwt_vlift_chk (
   /* verilator lint_on SYNCASYNCNET */
   input logic iseq_vl_valid;
   input logic iseq_vl_flush;
+  input logic iseq_vl_odd;
   input logic iseq_pix_valid;
   input logic iseq_pix_last;
   input logic iseq_mark;
+  input logic [COEF_BUS_W-1:0] ilift_even;
+  input logic [COEF_BUS_W-1:0] ilift_odd;
   input logic [LANES-1:0] ilift_sat;
   input logic ivl_second_q;
-  input logic [STAGES:1] ivl_valid_q;
+  input logic [STAGES:3] ivl_valid_q;  // the unit's column valid, v3 .. v6
   input logic [CT_W-1:0] ivl_ctl_v1;
   input logic [CT_W-1:0] ivl_ctl_v4;
-  input logic [CT_W-1:0] ivl_ctl_v5;
   input logic [CT_W-1:0] ivl_ctl_v6;
   input logic [VL_RF_ADDR_W-1:0] ivl_addr_v3;
   input logic ivl_rf_ren;
@@ -99,7 +115,7 @@ module arbor_idwt_vlift_chk (
   input logic [VL_RF_DATA_W-1:0] ivl_rf_wmask;
   input logic [LANES*VL_STATE_W-1:0] ivl_state_v3;
   input logic [COEF_BUS_W-1:0] ivl_hleft_d;
-  input logic [COEF_BUS_W-1:0] ivl_d_v3;
+  input logic [COEF_BUS_W-1:0] ivl_sample_v3;
   input logic [LANES*(COEF_W+2)-1:0] ivl_usum_d;
   input logic [COEF_BUS_W-1:0] ivl_uquarter_v4;
   input logic [COEF_BUS_W-1:0] ivl_lc_v4;
@@ -129,6 +145,64 @@ module arbor_idwt_vlift_chk (
   function automatic int lane_value(input logic [COEF_BUS_W-1:0] bus, input int lane);
     lane_value = int'($signed(bus[lane*COEF_W+:COEF_W]));
   endfunction
+
+  // ---------------------------------------------------------------------------
+  // The checker's own column stream, from the unit's inputs: a pair's even
+  // column issues in the pair's cycle, its odd column in the next; each
+  // column carries its row's kind and its sample (the lane's engine result,
+  // even or held odd). Rows 0 and 1 of a tile are the pairs without pixels.
+  // Element s describes the column issued s cycles ago, kept as far as the
+  // checks below look.
+  // ---------------------------------------------------------------------------
+  logic chk_odd_due_q;  // a pair came in the cycle before: its odd column
+  logic chk_odd_flush_q;
+  logic chk_odd_hrow_q;
+  logic chk_odd_top_q;
+  logic [COEF_BUS_W-1:0] chk_odd_sample_q;
+  wire chk_col_valid_v0 = iseq_vl_valid || chk_odd_due_q;
+  wire chk_col_flush_v0 = iseq_vl_valid ? iseq_vl_flush : chk_odd_flush_q;
+  wire chk_col_hrow_v0 = iseq_vl_valid ? iseq_vl_odd : chk_odd_hrow_q;
+  wire chk_col_top_v0 = iseq_vl_valid ? !iseq_pix_valid : chk_odd_top_q;
+  wire [COEF_BUS_W-1:0] chk_col_sample_v0 = iseq_vl_valid ? ilift_even : chk_odd_sample_q;
+  logic [WRITE_STAGE:1] chk_col_valid_q;
+  logic [WRITE_STAGE:1] chk_col_flush_q;
+  logic [WRITE_STAGE:1] chk_col_hrow_q;
+  logic [STATE_STAGE:1] chk_col_top_q;
+  logic [COEF_BUS_W-1:0] chk_col_sample_q[1:STATE_STAGE];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      chk_odd_due_q   <= 1'b0;
+      chk_col_valid_q <= '0;
+    end else begin
+      chk_odd_due_q   <= iseq_vl_valid;
+      chk_col_valid_q <= {chk_col_valid_q[WRITE_STAGE-1:1], chk_col_valid_v0};
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (iseq_vl_valid) begin
+      chk_odd_flush_q  <= iseq_vl_flush;
+      chk_odd_hrow_q   <= iseq_vl_odd;
+      chk_odd_top_q    <= !iseq_pix_valid;
+      chk_odd_sample_q <= ilift_odd;
+    end
+    chk_col_flush_q <= {chk_col_flush_q[WRITE_STAGE-1:1], chk_col_flush_v0};
+    chk_col_hrow_q <= {chk_col_hrow_q[WRITE_STAGE-1:1], chk_col_hrow_v0};
+    chk_col_top_q <= {chk_col_top_q[STATE_STAGE-1:1], chk_col_top_v0};
+    chk_col_sample_q[1] <= chk_col_sample_v0;
+    for (int stage = 2; stage <= STATE_STAGE; stage++) begin
+      chk_col_sample_q[stage] <= chk_col_sample_q[stage-1];
+    end
+  end
+
+  // A column in v3 whose step-1 operands the specification defines: a row
+  // of samples (no token) other than L row 0, whose sum is discarded and
+  // whose hp field this tile has not written yet.
+  wire chk_v3_operands = chk_col_valid_q[STATE_STAGE] && !chk_col_flush_q[STATE_STAGE]
+      && (chk_col_hrow_q[STATE_STAGE] || !chk_col_top_q[STATE_STAGE]);
+  // H row 0: the left neighbour H[-1] is H[0], the column's own sample.
+  wire chk_v3_hrow0 = chk_col_hrow_q[STATE_STAGE] && chk_col_top_q[STATE_STAGE];
 
   wire chk_v3 = ivl_valid_q[3];
   wire chk_v4 = ivl_valid_q[4];
@@ -165,7 +239,21 @@ module arbor_idwt_vlift_chk (
       int xn_full;
       int psum_full;
       int xo_full;
-      assign usum_full = lane_value(ivl_hleft_d, lane) + lane_value(ivl_d_v3, lane) + 2;
+      // Step 1: usum = hl + d + 2, hl = d in H row 0, else the hp field of
+      // the registered state word. Where the specification leaves the
+      // operands open (L row 0, tokens) only the adder is checked, on the
+      // unit's own operands.
+      int sample_spec;
+      int hleft_spec;
+      assign sample_spec = lane_value(chk_col_sample_q[STATE_STAGE], lane);
+      assign hleft_spec = chk_v3_hrow0 ? sample_spec : int'($signed(
+          ivl_state_v3[lane*VL_STATE_W+VL_HP_LSB+:COEF_W]
+      ));
+      assign usum_full = chk_v3_operands ? hleft_spec + sample_spec + 2 : lane_value(
+          ivl_hleft_d, lane
+      ) + lane_value(
+          ivl_sample_v3, lane
+      ) + 2;
       assign xn_full = lane_value(ivl_lc_v4, lane) - lane_value(ivl_uquarter_v4, lane);
       assign psum_full = lane_value(ivl_xe_v5, lane) + lane_value(ivl_xn_v5, lane);
       assign xo_full = int'($signed(
@@ -187,7 +275,8 @@ module arbor_idwt_vlift_chk (
       ));
 
       vlift_usum_exact :
-      assert property (@(posedge clk) disable iff (!rst_n) chk_v3 |-> int'($signed(
+      assert property (@(posedge clk) disable iff (!rst_n)
+          chk_col_valid_q[STATE_STAGE] |-> int'($signed(
           ivl_usum_d[lane*(COEF_W+2)+:COEF_W+2]
       )) == usum_full)
       else $error("vlift: lane %0d step-1 sum, operands give %0d", lane, usum_full);
@@ -285,18 +374,49 @@ module arbor_idwt_vlift_chk (
   // ---------------------------------------------------------------------------
   // State files: port structure, hazards and contents
   // ---------------------------------------------------------------------------
-  vlift_read_with_column :
-  assert property (@(posedge clk) disable iff (!rst_n) ivl_rf_ren == ivl_valid_q[1])
-  else $error("vlift: state read enable %0b without a column in v1", ivl_rf_ren);
+  // The port enables against the checker's column stream: a read on the
+  // port one cycle after each column issue (a pair's two columns: one and
+  // two cycles after iseq_vl_valid), a write five cycles after each column
+  // of an L or H row, and at no other time.
+  vlift_read_per_column :
+  assert property (@(posedge clk) disable iff (!rst_n) ivl_rf_ren == chk_col_valid_q[READ_STAGE])
+  else
+    $error(
+        "vlift: state read enable %0b, a column issued the cycle before: %0b",
+        ivl_rf_ren,
+        chk_col_valid_q[READ_STAGE]
+    );
 
-  vlift_write_with_row :
+  vlift_write_per_updating_column :
   assert property (@(posedge clk) disable iff (!rst_n)
-      ivl_rf_wen == (chk_v5 && !ivl_ctl_v5[CT_FLUSH]))
-  else $error("vlift: state write enable %0b without an updating row in v5", ivl_rf_wen);
+      ivl_rf_wen == (chk_col_valid_q[WRITE_STAGE] && !chk_col_flush_q[WRITE_STAGE]))
+  else
+    $error(
+        "vlift: state write enable %0b, an L or H row column issued five cycles before: %0b",
+        ivl_rf_wen,
+        chk_col_valid_q[WRITE_STAGE] && !chk_col_flush_q[WRITE_STAGE]
+    );
 
-  vlift_read_data_after_read :
-  assert property (@(posedge clk) disable iff (!rst_n) ivl_valid_q[2] |-> $past(ivl_rf_ren))
-  else $error("vlift: state read data taken without a read in the cycle before");
+  // The registered state word takes the file's read data only in the cycle
+  // after a read (it changes two cycles after the read enable was on the
+  // port, and at no other time).
+  logic [LANES*VL_STATE_W-1:0] chk_state_before_q;
+  logic [2:1] chk_ren_hist_q;  // element k: ivl_rf_ren k cycles ago
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      chk_ren_hist_q <= '0;
+    end else begin
+      chk_ren_hist_q <= {chk_ren_hist_q[1], ivl_rf_ren};
+    end
+  end
+  always_ff @(posedge clk) begin
+    chk_state_before_q <= ivl_state_v3;
+  end
+
+  vlift_state_taken_after_read :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ivl_state_v3 != chk_state_before_q |-> chk_ren_hist_q[2])
+  else $error("vlift: registered state word changed without a read two cycles before");
 
   // Words read by an updating row whose write has not been performed.
   logic [WORDS-1:0] chk_pending_q;
@@ -324,10 +444,14 @@ module arbor_idwt_vlift_chk (
   assert property (@(posedge clk) disable iff (!rst_n) ivl_rf_wen |-> chk_pending_q[ivl_rf_waddr])
   else $error("vlift: state word %0d written without its row's read", ivl_rf_waddr);
 
-  vlift_write_mask_fields :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      ivl_rf_wen |-> ivl_rf_wmask[VL_RF_DATA_W-1:VL_STATE_W] == '0)
-  else $error("vlift: state write mask reaches above the state");
+  // Each write's mask is exactly its row's fields (nothing above the state):
+  // lc for an L row, xe and hp for an H row, by the row of the column issued
+  // five cycles before.
+  wire [VL_RF_DATA_W-1:0] chk_mask_due = chk_col_hrow_q[WRITE_STAGE] ? MASK_H_ROW : MASK_L_ROW;
+
+  vlift_write_mask_of_row :
+  assert property (@(posedge clk) disable iff (!rst_n) ivl_rf_wen |-> ivl_rf_wmask == chk_mask_due)
+  else $error("vlift: state write mask %h, the row's fields are %h", ivl_rf_wmask, chk_mask_due);
 
   // A shadow of the state words, field by field once written: every read
   // returns what the last write left (no word is written between its read
@@ -444,15 +568,17 @@ bind arbor_idwt_vlift arbor_idwt_vlift_chk #(
     .rst_n(rst_n),
     .iseq_vl_valid(iseq_vl_valid),
     .iseq_vl_flush(iseq_vl_flush),
+    .iseq_vl_odd(iseq_vl_odd),
     .iseq_pix_valid(iseq_pix_valid),
     .iseq_pix_last(iseq_pix_last),
     .iseq_mark(iseq_mark),
+    .ilift_even(ilift_even),
+    .ilift_odd(ilift_odd),
     .ilift_sat(ilift_sat),
     .ivl_second_q(ivl_second_q),
-    .ivl_valid_q(ivl_valid_q),
+    .ivl_valid_q(ivl_valid_q[STAGES:3]),
     .ivl_ctl_v1(ivl_ctl_q[1]),
     .ivl_ctl_v4(ivl_ctl_q[4]),
-    .ivl_ctl_v5(ivl_ctl_q[5]),
     .ivl_ctl_v6(ivl_ctl_q[6]),
     .ivl_addr_v3(ivl_addr_v3),
     .ivl_rf_ren(ivl_rf_ren),
@@ -463,7 +589,7 @@ bind arbor_idwt_vlift arbor_idwt_vlift_chk #(
     .ivl_rf_wmask(ivl_rf_wmask),
     .ivl_state_v3(ivl_state_v3),
     .ivl_hleft_d(ivl_hleft_d),
-    .ivl_d_v3(ivl_d_v3),
+    .ivl_sample_v3(ivl_sample_v3),
     .ivl_usum_d(ivl_usum_d),
     .ivl_uquarter_v4(ivl_uquarter_v4),
     .ivl_lc_v4(ivl_lc_v4),
