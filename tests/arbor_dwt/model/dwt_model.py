@@ -2,7 +2,9 @@
 
 Written from the specification alone (sections Validation, Level shift and
 component transform, Lifting, Coefficient width, Beat format, Emission order,
-Abort marker). All arithmetic is int64; every floor is a >> or a //.
+Abort marker; for the length of an aborted tile's prefix also Port schedule,
+Flow control and credits, Errors and Tile FSM). All arithmetic is int64;
+every floor is a >> or a //.
 """
 
 from collections import namedtuple
@@ -436,6 +438,123 @@ def expected_beats(pixels, cfg, params):
         last = 1 if index == len(order) - 1 else 0
         beats.append(Beat(data, mask, level, band, row, col, last, 0))
     return beats
+
+
+# ---------------------------------------------------------------------------
+# Aborted tiles
+# ---------------------------------------------------------------------------
+
+# STATUS.PHASE codes of the pass phases (section Register map).
+PHASE_ROW, PHASE_COL, PHASE_DRAIN = 4, 5, 6
+# The credit pool and the most beats one read creates (section Flow control
+# and credits).
+OUT_CREDITS = 32
+BEATS_PER_READ_MAX = 4
+# Fewest cycles from a row-pass read to its beats on the port: the read is on
+# the port flops in cycle t, its even sample reaches the engines in t+2
+# (section Port schedule), the engine returns a pair LIFT_LAT = 4 cycles
+# after its trigger sample, in t+6 at the earliest (section Lifting engine),
+# and a beat whose tags are presented in t+6 is on coef_* in t+9 at the
+# earliest (section Flow control and credits).
+READ_TO_PORT_MIN = 9
+# Fewest beats in flight, not yet on the port, at an ABORT in a row pass with
+# coef_ready high (see aborted_prefix_range).
+ROW_PASS_IN_FLIGHT_MIN = 3
+# What the consumer did before the ABORT, for aborted_prefix_range.
+READY_UNKNOWN = "unknown"
+READY_HIGH = "coef_ready high"
+READY_STALLED = "coef_ready low, reads waiting for credits"
+
+
+def level_beat_count(cfg, level):
+    """Beats of one level (section Emission order): HL, LH and HH, plus LL at the last level."""
+    rows, cols = subband_shape(cfg, level)
+    return rows * cols * (4 if level == cfg.levels else 3)
+
+
+def beats_through_level(cfg, level):
+    """Beats of levels 1 .. level together (0 for level 0)."""
+    return sum(level_beat_count(cfg, lvl) for lvl in range(1, level + 1))
+
+
+def aborted_prefix_range(
+    cfg, phase, level, entered_from=None, out_by_pulse=0, out_by_next=None, ready=READY_UNKNOWN
+):
+    """(fewest, most) beats an aborted tile sends before its marker, for an
+    ABORT whose command pulse falls in pass phase `phase` (PHASE_ROW,
+    PHASE_COL or PHASE_DRAIN) of `level` while the tile is in flight.
+
+    entered_from: the phase DRAIN was entered from (PHASE_COL or PHASE_ROW;
+    None when unknown). out_by_pulse, out_by_next: beats of the tile that
+    transferred on the port in the cycles up to and including the pulse's
+    cycle, and up to and including the cycle after it. ready: READY_HIGH
+    when coef_ready was high all through the row pass up to the pulse,
+    READY_STALLED when coef_ready was held low long enough before the pulse
+    that the reads wait for credits (and no beat transferred meanwhile).
+
+    From the specification: an ABORT during ROW, COL or DRAIN stops the reads
+    and lets every beat in flight leave, then the marker (sections Errors,
+    Abort marker); a beat is in flight from the read that creates it (section
+    Flow control and credits); passes run COL(1), ROW(1), .., COL(L), ROW(L),
+    a pass ending when its last read is issued (section Tile FSM), and only
+    row passes make beats (sections Port schedule, Emission order). So:
+
+    - COL(k), and DRAIN after COL(k): every read of ROW(1) .. ROW(k-1) was
+      issued and COL(k) makes none: exactly the beats of levels 1 .. k-1
+      (none for k = 1).
+    - DRAIN after ROW(k): every read of ROW(k) was issued: exactly the beats
+      of levels 1 .. k (at k = L the whole tile, coef_last included, then the
+      marker: an ABORT after the last read).
+    - ROW(k): the beats already out, and those of reads issued before the
+      ABORT takes effect, which at most includes the read on the port in the
+      cycle after the pulse (decided in the pulse's cycle: the specification
+      does not say whether that decision sees the ABORT). A read is issued
+      only with credits for its beats, and a beat keeps its credit until it
+      transfers, so the beats created never exceed the beats transferred by
+      then plus OUT_CREDITS: at most out_by_next + OUT_CREDITS, and at most
+      the beats of levels 1 .. k. At least the beats out at the pulse, and:
+      with coef_ready high, once a beat of level k is out (so ROW(k) began
+      READ_TO_PORT_MIN cycles or more before the pulse), the eight cycles
+      before the pulse hold four read slots, each with a read of ROW(k) (one
+      read every second cycle; a consumer of one beat per clock never
+      throttles the passes; the phase is still ROW, so the last read is not
+      issued yet), whose beats reach the port only after the pulse. Of four
+      consecutive reads at most one is the word 0 of a row (0 beats) when a
+      row has four words or more, and each other read creates at least one;
+      with two words a row, two of the four are last words of two beats or
+      more: at least ROW_PASS_IN_FLIGHT_MIN = 3 beats beyond out_by_pulse.
+      With coef_ready held low, the reads go on until fewer than
+      BEATS_PER_READ_MAX credits are free, so at least OUT_CREDITS -
+      (BEATS_PER_READ_MAX - 1) beats are held beyond those out, and no read
+      can be issued after the pulse.
+    """
+    if phase not in (PHASE_ROW, PHASE_COL, PHASE_DRAIN) or not 1 <= level <= cfg.levels:
+        raise ValueError(f"phase {phase} level {level} is not a pass of a {cfg.levels}-level tile")
+    before = beats_through_level(cfg, level - 1)
+    through = beats_through_level(cfg, level)
+    if phase == PHASE_COL:
+        return before, before
+    if phase == PHASE_DRAIN:
+        if entered_from == PHASE_COL:
+            return before, before
+        if entered_from == PHASE_ROW:
+            return through, through
+        if entered_from is None:
+            return before, through
+        raise ValueError(f"DRAIN is entered from ROW or COL, not from phase {entered_from}")
+    if out_by_next is None:
+        out_by_next = out_by_pulse
+    if not before <= out_by_pulse <= out_by_next <= through:
+        raise ValueError(f"{out_by_pulse}, {out_by_next} beats out do not fit ROW({level}) of {cfg}")
+    fewest = out_by_pulse
+    most = min(through, out_by_next + OUT_CREDITS)
+    if ready == READY_HIGH and out_by_pulse > before:
+        fewest = out_by_pulse + ROW_PASS_IN_FLIGHT_MIN
+    elif ready == READY_STALLED:
+        fewest = out_by_pulse + OUT_CREDITS - (BEATS_PER_READ_MAX - 1)
+    elif ready not in (READY_HIGH, READY_UNKNOWN):
+        raise ValueError(f"unknown consumer state {ready}")
+    return min(fewest, through), most
 
 
 def reconstruct(beats, cfg, params):

@@ -5,10 +5,13 @@ example, from vectors worked by hand from its equations, or from an
 independent second implementation of the in-place transform.
 """
 
+from fractions import Fraction
+
 import numpy as np
 import pytest
 
 from cases import images, top_cases
+from arbor_dwt.model import dwt_model
 from arbor_dwt.model.dwt_model import (
     BAND_HH,
     BAND_HL,
@@ -654,6 +657,64 @@ def test_abort_marker():
     assert abort_marker() == Beat(data=(0, 0, 0), lanes=0, level=0, band=0, row=0, col=0, last=1, abort=1)
 
 
+# ---------------------------------------------------------------------------
+# Aborted tiles
+# ---------------------------------------------------------------------------
+
+
+def test_aborted_prefix_exact_in_column_passes_and_drains():
+    """Sections Errors, Tile FSM and Emission order: an ABORT in COL(k) or in
+    the DRAIN after it lets out the beats of levels 1 .. k-1 (none at k = 1:
+    the column pass makes none); in the DRAIN after ROW(k) those of levels
+    1 .. k. A 32 x 32 tile at three levels has 3/4 of 32 x 32 = 768 beats at
+    level 1, 3/4 of 16 x 16 = 192 at level 2 and 8 x 8 = 64 at level 3."""
+    cfg = TileConfig(32, 32, 3)
+    row, col, drain = dwt_model.PHASE_ROW, dwt_model.PHASE_COL, dwt_model.PHASE_DRAIN
+    assert (row, col, drain) == (4, 5, 6)
+    assert [dwt_model.level_beat_count(cfg, level) for level in (1, 2, 3)] == [768, 192, 64]
+    assert dwt_model.aborted_prefix_range(cfg, col, 1) == (0, 0)
+    assert dwt_model.aborted_prefix_range(cfg, drain, 1, entered_from=col) == (0, 0)
+    assert dwt_model.aborted_prefix_range(cfg, drain, 1, entered_from=row) == (768, 768)
+    assert dwt_model.aborted_prefix_range(cfg, col, 2) == (768, 768)
+    assert dwt_model.aborted_prefix_range(cfg, drain, 2, entered_from=col) == (768, 768)
+    assert dwt_model.aborted_prefix_range(cfg, drain, 2, entered_from=row) == (960, 960)
+    assert dwt_model.aborted_prefix_range(cfg, col, 3) == (960, 960)
+    # After the last read of ROW(L): the whole tile, then the marker.
+    assert dwt_model.aborted_prefix_range(cfg, drain, 3, entered_from=row) == (1024, 1024)
+    assert dwt_model.aborted_prefix_range(cfg, drain, 2) == (768, 960)
+    # A one-level 16 x 8 tile: COL(1) and its DRAIN send nothing, the DRAIN
+    # after ROW(1) all 128 beats.
+    small = TileConfig(16, 8, 1)
+    assert dwt_model.aborted_prefix_range(small, col, 1) == (0, 0)
+    assert dwt_model.aborted_prefix_range(small, drain, 1, entered_from=row) == (128, 128)
+    with pytest.raises(ValueError):
+        dwt_model.aborted_prefix_range(cfg, row, 4)
+    with pytest.raises(ValueError):
+        dwt_model.aborted_prefix_range(cfg, 2, 1)
+
+
+def test_aborted_prefix_range_in_row_passes():
+    """ROW(k): from the beats out at the pulse (plus at least three in flight
+    with coef_ready high, or at least 32 - 3 credits' worth held with
+    coef_ready stalled) to the beats out one cycle later plus the 32 credits,
+    never beyond the level's last beat nor below the earlier levels'."""
+    cfg = TileConfig(32, 32, 3)
+    row = dwt_model.PHASE_ROW
+    high, stalled = dwt_model.READY_HIGH, dwt_model.READY_STALLED
+    assert dwt_model.aborted_prefix_range(cfg, row, 1, out_by_pulse=40, out_by_next=41) == (40, 73)
+    assert dwt_model.aborted_prefix_range(cfg, row, 1, out_by_pulse=40, out_by_next=41, ready=high) == (43, 73)
+    assert dwt_model.aborted_prefix_range(cfg, row, 1, out_by_pulse=20, out_by_next=20, ready=stalled) == (49, 52)
+    # Near the level's end the credits reach past it: the level bounds.
+    assert dwt_model.aborted_prefix_range(cfg, row, 1, out_by_pulse=750, out_by_next=751, ready=high) == (753, 768)
+    # Before a beat of the level is out nothing is known to be in flight.
+    assert dwt_model.aborted_prefix_range(cfg, row, 2, out_by_pulse=768, out_by_next=768, ready=high) == (768, 800)
+    assert dwt_model.aborted_prefix_range(cfg, row, 3, out_by_pulse=1000, out_by_next=1001) == (1000, 1024)
+    with pytest.raises(ValueError):
+        dwt_model.aborted_prefix_range(cfg, row, 2, out_by_pulse=100)
+    with pytest.raises(ValueError):
+        dwt_model.aborted_prefix_range(cfg, row, 1, out_by_pulse=10, ready="sometimes")
+
+
 def test_expected_beats_rejects_illegal_sets():
     pixels = images.make("zero", 8, 8, 8, False)
     with pytest.raises(ValueError):
@@ -760,6 +821,38 @@ def test_coef_bound_is_the_closed_form_of_the_recurrence():
             assert coef_bound_for(pix_w, levels) == int(bounds[(levels, "HH")])
             largest = max(bounds.values())
             assert largest == bounds[(levels, "HH")]
+
+
+# The per-level bound table of section Coefficient width, typed from the
+# specification: value name -> (factor, offset) of "factor M_k + offset".
+SPEC_LEVEL_BOUNDS = {
+    "col_low": (Fraction("1.5"), Fraction("0.75")),
+    "col_high": (Fraction(2), Fraction(0)),
+    "LL": (Fraction("2.25"), Fraction("1.875")),
+    "HL": (Fraction(3), Fraction("1.5")),
+    "LH": (Fraction(3), Fraction("0.75")),
+    "HH": (Fraction(4), Fraction(0)),
+}
+
+
+@pytest.mark.parametrize("pix_w", [8, 10, 12])
+@pytest.mark.parametrize("levels", [1, 2, 3, 4, 6])
+def test_level_bounds_are_the_specification_table(pix_w, levels):
+    """level_bounds against the table typed from the specification: column L
+    1.5 M + 0.75, column H 2 M, LL 2.25 M + 1.875, HL 3 M + 1.5, LH 3 M + 0.75,
+    HH 4 M, with M_1 = 2^PIX_W - 1 and M_(k+1) the LL bound of level k, whose
+    closed form is M_k + 1.5 = 2.25^(k-1) (M_1 + 1.5)."""
+    bounds = level_bounds(pix_w, levels)
+    first_input = Fraction(2**pix_w - 1)
+    assert set(bounds) == {(level, name) for level in range(1, levels + 1) for name in ["input", *SPEC_LEVEL_BOUNDS]}
+    for level in range(1, levels + 1):
+        level_input = Fraction(9, 4) ** (level - 1) * (first_input + Fraction(3, 2)) - Fraction(3, 2)
+        assert bounds[(level, "input")] == level_input, level
+        for name, (factor, offset) in SPEC_LEVEL_BOUNDS.items():
+            assert bounds[(level, name)] == factor * level_input + offset, (level, name)
+    # The largest value anywhere is HH of the last level, COEF_BOUND rounded down.
+    assert max(bounds.values()) == bounds[(levels, "HH")]
+    assert coef_bound_for(pix_w, levels) == int(bounds[(levels, "HH")])
 
 
 def worst_case_checks(pix_w, levels, level, band, width=64, height=64):

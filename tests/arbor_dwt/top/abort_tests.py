@@ -5,6 +5,7 @@ the load and over the last read of a tile.
 
 import cocotb
 
+from arbor_dwt.model import dwt_model
 from arbor_dwt.model.dwt_model import TileConfig, abort_marker
 from arbor_dwt.tb.apb_regs import (
     CMD_ABORT,
@@ -115,8 +116,13 @@ async def test_abort_in_passes(dut):
     """ABORT in ROW, COL and both kinds of DRAIN (with and without backpressure),
     each written as the sequencer's phase trace shows the wanted phase and
     checked on the trace to pulse in it: the beats before the marker are a
-    prefix of the expected stream, then the marker; a pending UPDATE applies at
-    the boundary after it; the next tile is correct."""
+    prefix of the expected stream, every one checked by the scoreboard, then
+    the marker; their number is the model's (dwt_model.aborted_prefix_range):
+    exact in COL and DRAIN (none in and after COL(1), all of level 1 in COL(2)
+    and in the DRAIN after ROW(1)), and in ROW(1) from the beats out at the
+    pulse plus those certainly in flight to the beats out a cycle later plus
+    the 32 credits; a pending UPDATE applies at the boundary after it; the
+    next tile is correct."""
     cfg = TileConfig(32, 32, 3)
     changed = TileConfig(32, 16, 2, rct=False, signed=True)
     env = await start_env(dut, 12 * tile_cycles(cfg, 2) + 30000)
@@ -145,6 +151,8 @@ async def test_abort_in_passes(dut):
 
     for index, (label, tile_cfg, next_cfg, phase, level, after, beats, stalled) in enumerate(scenarios):
         aborted = env.scoreboard.tiles[2 * index]
+        # Every tile before this one has closed: the beats from here on are this tile's.
+        first_beat = len(env.monitor.beats)
         taken = sum(len(segment.words) for segment in segments[: 2 * index + 1])
         await wait_pixels(env, taken)
         if next_cfg != tile_cfg:
@@ -153,6 +161,11 @@ async def test_abort_in_passes(dut):
         if beats:
             await wait_beats_of(env, label, beats)
         if stalled:
+            # Long enough for the reads to spend the free credits: with credits
+            # a row-pass read goes out in every read slot and takes at least one
+            # beat (word 0 of a row none), so the 32 credits are spent within
+            # about 70 cycles; then fewer than BEATS_PER_READ_MAX are free and
+            # the reads wait (READY_STALLED of aborted_prefix_range).
             env.sink.hold_low()
             await env.cycles(100)
         await wait_for_phase(env, entered(phase, level, after), label)
@@ -174,7 +187,26 @@ async def test_abort_in_passes(dut):
             await env.cycles(300)
             env.sink.always_ready()
         await wait_closed(env, label)
-        env.log.info(f"{label}: {aborted.received - 1} beats before the marker")
+        # The scoreboard has checked every beat before the marker against the
+        # expected stream (an ABORTED tile: a prefix, then the marker); here
+        # the prefix's length against the specification's.
+        tile_beats = env.monitor.beats[first_beat:]
+        prefix = aborted.received - 1
+        assert tile_beats[-1][1].abort and len(tile_beats) == prefix + 1, f"{label}: bench lost the tile's beats"
+        out_by_pulse = sum(1 for cycle, _ in tile_beats[:-1] if cycle <= pulse_cycle)
+        out_by_next = sum(1 for cycle, _ in tile_beats[:-1] if cycle <= pulse_cycle + 1)
+        ready = dwt_model.READY_STALLED if stalled else dwt_model.READY_HIGH
+        fewest, most = dwt_model.aborted_prefix_range(
+            tile_cfg, phase, level, entered_from, out_by_pulse, out_by_next, ready
+        )
+        env.log.info(
+            f"{label}: {prefix} beats before the marker, {out_by_pulse} out by the pulse, "
+            f"{out_by_next} a cycle later (specification: {fewest} .. {most})"
+        )
+        assert fewest <= prefix <= most, (
+            f"{label}: {prefix} beats before the marker, the specification allows {fewest} .. {most} "
+            f"({out_by_pulse} beats out by the ABORT pulse, {out_by_next} one cycle later, {ready})"
+        )
         await wait_closed(env, f"after {label}")
         await env.check_active(next_cfg, f"tile after {label}")
         await env.check_sticky(STICKY_TILE_DONE | STICKY_ABORT_DONE, label)
@@ -204,7 +236,8 @@ async def test_abort_on_load_done(dut):
     """ABORT swept over the end of a tile's load, one tile per offset from the
     last pixel to 12 cycles after it: either the ABORT is taken in LOAD (phases
     LOAD, MARK; the marker is the tile's only beat) or the passes have begun
-    (LOAD, COL, DRAIN, MARK; a prefix of the expected stream, then the marker).
+    (LOAD, COL, DRAIN, MARK; the ABORT fell in COL(1) or the DRAIN after it,
+    which make no beat: again the marker alone, dwt_model.aborted_prefix_range).
     Every offset counts one marker and sets ABORT_DONE, the good tile after it
     is bit-exact, and the sweep shows both outcomes."""
     cfg = TileConfig(16, 16, 2)
@@ -246,6 +279,16 @@ async def test_abort_on_load_done(dut):
             )
         elif to_mark == [PHASE_LOAD, PHASE_COL, PHASE_DRAIN, PHASE_MARK]:
             taken = TAKEN_IN_PASSES
+            # The ABORT pulsed in COL(1) or in the DRAIN after it: the column
+            # pass makes no beat, so the marker is the tile's only beat.
+            fewest, most = dwt_model.aborted_prefix_range(cfg, PHASE_COL, 1)
+            assert (fewest, most) == dwt_model.aborted_prefix_range(
+                cfg, PHASE_DRAIN, 1, entered_from=PHASE_COL
+            )
+            assert fewest <= tile.received - 1 <= most, (
+                f"{swept.label}: ABORT taken in the first column pass, yet {tile.received - 1} beats before "
+                f"the marker, expected {fewest} .. {most}"
+            )
         else:
             raise AssertionError(
                 f"{swept.label}: phases {names} from the last pixel to the marker; the tile FSM allows "

@@ -395,11 +395,18 @@ def annex_f_2d_sd(array):
     }
 
 
+# 2D_INTERLEAVE's placement of each band, typed from annex F: (horizontal,
+# vertical) high-pass flags, that is the column and row offset in the
+# interleaved array (LL even rows and columns, HL odd columns of even rows,
+# LH even columns of odd rows, HH odd rows and columns).
+ANNEX_F_BAND_OFFSETS = {BAND_LL: (0, 0), BAND_HL: (1, 0), BAND_LH: (0, 1), BAND_HH: (1, 1)}
+
+
 def annex_f_2d_sr(bands):
     """2D_INTERLEAVE, HOR_SR, VER_SR; returns the rebuilt array."""
     rows, cols = 2 * len(bands[BAND_LL]), 2 * len(bands[BAND_LL][0])
     interleaved = [[0] * cols for _ in range(rows)]
-    for band, (h, v) in model.BAND_FLAGS.items():
+    for band, (h, v) in ANNEX_F_BAND_OFFSETS.items():
         for row, values in enumerate(bands[band]):
             for col, value in enumerate(values):
                 interleaved[2 * row + v][2 * col + h] = value
@@ -447,8 +454,25 @@ def test_annex_f_reference_on_the_worked_examples():
     assert annex_f_2d_sr(bands) == impulse
 
 
-# Sizes (width, height, levels) of the cross-checks against the reference.
-ANNEX_F_SIZES = [(8, 8, 1), (8, 8, 2), (16, 8, 1), (8, 16, 2), (16, 16, 3), (32, 16, 2), (16, 32, 3), (64, 64, 3), (32, 32, 1)]
+# Sizes (width, height, levels) of the cross-checks against the reference:
+# every legal size and level count at the default parameters (41 sets).
+ANNEX_F_SIZES = [(cfg.width, cfg.height, cfg.levels) for cfg in model.legal_configs(DEFAULT)]
+
+
+def test_annex_f_sizes_are_every_legal_set():
+    """The cross-check runs every legal set of the default parameters: sides 8
+    to 64, one to three levels, the LL band at least 2 a side (section
+    Validation), 41 sets, counted here from the rules."""
+    sides = (8, 16, 32, 64)
+    typed = {
+        (width, height, levels)
+        for width in sides
+        for height in sides
+        for levels in (1, 2, 3)
+        if min(width, height) >> levels >= 2
+    }
+    assert len(ANNEX_F_SIZES) == len(typed) == 41
+    assert set(ANNEX_F_SIZES) == typed
 
 
 @pytest.mark.parametrize("width, height, levels", ANNEX_F_SIZES, ids=[f"{w}x{h}_l{l}" for w, h, l in ANNEX_F_SIZES])
@@ -710,24 +734,48 @@ def test_emission_order_spec_example():
     assert order[-1] == (2, BAND_HH, 3, 3)
 
 
-@pytest.mark.parametrize("cfg", [config(8, 8, 1), config(32, 16, 3), config(16, 64, 2)], ids=config_id)
-def test_emission_order_rows_of_the_row_pass(cfg):
-    """Level by level, level rows in order; an even level row i carries
-    [LL,] HL of subband row i/2, an odd one LH, HH, columns in order."""
-    order = model.emission_order(cfg)
-    index = 0
+def row_pass_outputs(cfg):
+    """(level, band, row, col) of every beat in the order arbor-dwt's row
+    passes hand them to its output unit, derived from arbor-dwt's
+    specification sample by sample, not from its emission-order loop
+    (sections Port schedule, Lifting engine and arbor_dwt_out): the passes
+    run COL(1), ROW(1), .., COL(L), ROW(L) and only row passes make beats;
+    ROW(k) takes the rows i of the W_k x H_k level array in order and feeds
+    each row's samples 0 .. W_k - 1 in order to one context; the engine
+    returns pair n = (L[n], H[n]) on sample 2n + 2, and the last pair on
+    sample W_k - 1; on an even row i = 2m the pair is (LL(m, n), HL(m, n)),
+    on an odd row (LH(m, n), HH(m, n)); LL is a beat at the last level only
+    (written back below it); of a pair's two beats the lo one is written
+    first."""
+    beats = []
     for level in range(1, cfg.levels + 1):
-        rows, cols = model.subband_shape(cfg, level)
-        for level_row in range(2 * rows):
-            for col in range(cols):
-                if level_row % 2:
-                    bands = (BAND_LH, BAND_HH)
-                else:
-                    bands = ((BAND_LL,) if level == cfg.levels else ()) + (BAND_HL,)
-                for band in bands:
-                    assert order[index] == (level, band, level_row >> 1, col), (index, order[index])
-                    index += 1
-    assert index == len(order) == cfg.width * cfg.height
+        level_width = cfg.width >> (level - 1)
+        level_height = cfg.height >> (level - 1)
+        for level_row in range(level_height):
+            odd_row = level_row % 2 == 1
+            lo_band, hi_band = (BAND_LH, BAND_HH) if odd_row else (BAND_LL, BAND_HL)
+            lo_is_beat = odd_row or level == cfg.levels
+            for sample in range(level_width):
+                completed = []
+                if sample % 2 == 0 and sample >= 2:
+                    completed.append(sample // 2 - 1)
+                if sample == level_width - 1:
+                    completed.append(level_width // 2 - 1)
+                for pair in completed:
+                    if lo_is_beat:
+                        beats.append((level, lo_band, level_row >> 1, pair))
+                    beats.append((level, hi_band, level_row >> 1, pair))
+    return beats
+
+
+@pytest.mark.parametrize("cfg", model.legal_configs(DEFAULT), ids=config_id)
+def test_emission_order_is_the_row_pass_output_order(cfg):
+    """The model's emission order is the order in which arbor-dwt's row passes
+    produce the beats, derived above from the row-pass schedule and the
+    engine rule: every position once, W x H beats, level by level."""
+    order = model.emission_order(cfg)
+    assert order == row_pass_outputs(cfg)
+    assert len(order) == len(set(order)) == cfg.width * cfg.height
 
 
 def test_emission_order_is_arbor_dwts():

@@ -165,9 +165,10 @@ async def test_roundtrip_smallest_example(dut):
     """Both specifications' smallest example through both RTLs: an 8 x 8 GRAY
     tile, signed, one level, sample (0, 0) = 2 and every other 0. The beats
     between the blocks are arbor-dwt's emission order with LL(0,0) = 2,
-    HL(0,0) = -1, HH(0,0) = 1 and every other coefficient 0 (lane 0), and
-    the pixels come back exactly. A rows-first forward or a columns-first
-    inverse misses both."""
+    HL(0,0) = -1, HH(0,0) = 1 and every other coefficient 0 in lane 0, and
+    lanes 1 and 2 zero (arbor-dwt's Beat format: a lane whose mask bit is 0
+    is zero), and the pixels come back exactly. A rows-first forward or a
+    columns-first inverse misses both."""
     cfg = idwt_cases.SMALLEST_EXAMPLE_CONFIG
     env = await start(dut, 4 * tile_cycles(cfg) + 5000)
     await env.begin(cfg)
@@ -181,8 +182,11 @@ async def test_roundtrip_smallest_example(dut):
     crossed = [beat for _, beat in env.monitor.beats]
     assert len(crossed) == len(expected), f"{len(crossed)} beats crossed between the blocks, expected {len(expected)}"
     for index, (got, want) in enumerate(zip(crossed, expected, strict=True)):
+        # Every lane: lane 0 the example's coefficient, lanes 1 and 2 (mask
+        # bits 0 in GRAY) zero.
+        assert want.data[1:] == (0, 0), "bench: the example's beats carry data in lanes 1 and 2"
         fields = ("lanes", "level", "band", "row", "col", "last", "abort")
-        same = got.data[0] == want.data[0] and all(getattr(got, name) == getattr(want, name) for name in fields)
-        assert same, f"beat {index}: {got}, expected lane 0 {want.data[0]} with the tags of {want}"
+        same = tuple(got.data) == tuple(want.data) and all(getattr(got, name) == getattr(want, name) for name in fields)
+        assert same, f"beat {index}: {got}, expected data {want.data} with the tags of {want}"
     await env.check_both_sticky(STICKY_TILE_DONE, "smallest example")
     await check_counts(env, 1, 0, "smallest example")

@@ -51,7 +51,19 @@ from arbor_idwt.top.error_tests import forward, with_duplicate
 from cases import idwt_cases
 
 SEED = idwt_cases.DIRECTED_SEEDS["abort"]
-ABORT_NETS = ("iseq_phase", "iseq_level", "ireg_abort", "ild_done", "iseq_pix_valid", "iseq_pix_last", "iseq_mark")
+ABORT_NETS = (
+    "iseq_phase",
+    "iseq_level",
+    "ireg_abort",
+    "ild_done",
+    "iseq_pix_valid",
+    "iseq_pix_last",
+    "iseq_mark",
+    "iseq_mem_own",
+    "iseq_mem_ce",
+    "iseq_mem_we",
+    "iseq_vl_valid",
+)
 
 
 async def start_abort_env(dut, watchdog_cycles):
@@ -70,6 +82,33 @@ async def abort_now(env, trace, what):
         f"(high in {trace.high_cycles('ireg_abort', access - 2, access + 4)})"
     )
     return pulse, trace.phase_at(pulse)
+
+
+def row1_pixels_through(cfg, first_read, cycle):
+    """Pixels created by the ROW(1) reads issued up to and including `cycle`,
+    on the schedule of the specification with pix_ready high, where the pass
+    is never throttled (sections Row pass, level k; Credits): pair p of row
+    i is read at first_read + i W + 2p; a read of row i >= 2 creates the
+    pixels of output row i - 2 it completes at the vertical unit: none for
+    p = 0, 4 for p = W/2 - 1 (its own pair and the tail), 2 otherwise; rows
+    0 and 1 create none."""
+    pairs = cfg.width // 2
+    total = 0
+    for row in range(2, cfg.height):
+        for pair in range(pairs):
+            if first_read + row * cfg.width + 2 * pair > cycle:
+                return total
+            total += 0 if pair == 0 else (4 if pair == pairs - 1 else 2)
+    return total
+
+
+def first_sequencer_read(trace, first, last):
+    """The first cycle in first .. last in which the sequencer holds a bank read
+    on the port (iseq_mem_own, chip enable without write enable), or None."""
+    for cycle in range(first, last + 1):
+        if trace.at("iseq_mem_own", cycle) and trace.at("iseq_mem_ce", cycle) and not trace.at("iseq_mem_we", cycle):
+            return cycle
+    return None
 
 
 def check_pulse_phase(what, phase, wanted, level=None):
@@ -237,7 +276,10 @@ async def test_abort_in_passes(dut):
     issued leaves, then one marker. The pixels before the marker are a prefix
     of the raster stream in whole pairs, exact, without pix_last, and their
     number is within the model's range for the pass (the marker alone before
-    ROW(1) and in its first two rows, at least H - 2 rows in the flush)."""
+    ROW(1) and in its first two rows, at least H - 2 rows in the flush); in
+    ROW(1) mid-tile, with pix_ready high, it is what the read schedule gives
+    for the ABORT's cycle, to within the one read the specification leaves
+    open."""
     cfg = TileConfig(32, 32, 3)
     two_rows = 2 * cfg.width
     targets = [
@@ -280,6 +322,36 @@ async def test_abort_in_passes(dut):
         if name.startswith("ROW(1) in its first two rows"):
             # The vertical unit lets out row r only once input row r + 2 has come.
             assert tile.body == 0, f"{label}: {tile.body} pixels before the marker, expected the marker alone"
+        if name == "ROW(1) mid-tile":
+            # pix_ready is high here, so ROW(1) is never throttled (section
+            # Credits) and its reads follow the schedule from its first read R:
+            # pair p of row i at R + i W + 2p (section Row pass, level k). R is
+            # found on the bank port (the first sequencer read around the
+            # phase change; COL(2)'s last read is 16 cycles before R), and
+            # checked against the vertical unit, which gets pair 0 of row 0
+            # at R + 10 (sections Row pass, Level 1). The pixels of every
+            # read issued before the ABORT leave, and no read follows it
+            # (sections Errors, "What the pixel stream shows"). The reads up
+            # to the cycle before the pulse were decided before it; the
+            # specification does not say whether the read on the port in
+            # the pulse's cycle, or the one decided in it (on the port in
+            # the next cycle), counts: only one of the two cycles is a read
+            # slot, so the prefix is the pixels of the reads through the
+            # cycle before the pulse, or those plus that one read (0, 2 or 4
+            # pixels more).
+            first_read = first_sequencer_read(trace, entered_cycle - 4, entered_cycle + 4)
+            assert first_read is not None, f"{label}: no sequencer read within 4 cycles of entering ROW(1)"
+            vl_marks = trace.high_cycles("iseq_vl_valid", first_read, first_read + 10)
+            assert vl_marks == [first_read + 10], (
+                f"{label}: ROW(1)'s first read in cycle {first_read}, pairs at the vertical unit in "
+                f"{vl_marks}, expected row 0 pair 0 alone at {first_read + 10}"
+            )
+            window = sorted({row1_pixels_through(cfg, first_read, cycle) for cycle in (pulse - 1, pulse + 1)})
+            env.log.info(f"{label}: pulse {pulse - first_read} cycles after ROW(1)'s first read, expected {window}")
+            assert tile.body in window, (
+                f"{label}: {tile.body} pixels before the marker; the ABORT pulsed {pulse - first_read} cycles "
+                f"after ROW(1)'s first read, so the specification allows {window}"
+            )
         await wait_closed(env, good.label, max_cycles=tile_cycles(cfg, 4))
         env.sink.always_ready()
         tiles, aborts = tiles + 1, aborts + 1

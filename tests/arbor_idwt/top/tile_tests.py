@@ -113,10 +113,11 @@ async def test_smallest_example(dut):
     after reset, CFG = 0x10B, SIZE = 0x00080008, CMD = START, then the 64
     beats of an 8 x 8 GRAY tile at one level in arbor-dwt's emission order,
     whose only non-zero coefficients are LL(0,0) = 2, HL(0,0) = -1 and
-    HH(0,0) = 1 (LH(0,0) = 0). Every pixel against the model; pixel (0, 0)
-    is 2 (signed), (0, 1) and (1, 0) are 0, and so is every other one. The
-    columns-then-rows inverse of the previous release gives 3, -1 and 1
-    there."""
+    HH(0,0) = 1 (LH(0,0) = 0). Every pixel against the model, and every one
+    of the 64 against the specification directly: pixel (0, 0) is 2
+    (signed), every other one 0, in all three lanes (GRAY: lanes 1 and 2
+    zero). The columns-then-rows inverse of the previous release gives 3,
+    -1 and 1 at (0, 0), (0, 1) and (1, 0)."""
     cfg = idwt_cases.SMALLEST_EXAMPLE_CONFIG
     assert cfg_word(cfg) == SMALLEST_CFG_WORD and size_word(cfg) == SMALLEST_SIZE_WORD, "bench: register encodings"
     env = await start_env(dut, tile_cycles(cfg, 4) + 5000)
@@ -143,10 +144,13 @@ async def test_smallest_example(dut):
     await env.finish()
     pixels = env.monitor.pixels[first_pixel:]
     assert len(pixels) == 64, f"smallest example: {len(pixels)} pixels, expected 64"
+    # Raster order: pixel index 8 r + c is (r, c); the specification's
+    # example rebuilds sample (0, 0) = 2 and every other sample 0.
     got = {(index // 8, index % 8): tuple(pixel.data) for index, pixel in enumerate(pixels)}
-    for position in ((0, 0), (0, 1), (1, 0)):
-        want = (2, 0, 0) if position == (0, 0) else (0, 0, 0)
-        assert got[position] == want, f"smallest example: pixel {position} = {got[position]}, expected {want}"
+    for row in range(8):
+        for col in range(8):
+            want = (2, 0, 0) if (row, col) == (0, 0) else (0, 0, 0)
+            assert got[(row, col)] == want, f"smallest example: pixel {(row, col)} = {got[(row, col)]}, expected {want}"
     assert [pixel.last for pixel in pixels] == [0] * 63 + [1] and not any(pixel.abort for pixel in pixels)
     await env.check_sticky(STICKY_TILE_DONE, "smallest example")
     await check_counts(env, 1, 0, "smallest example")
