@@ -19,11 +19,9 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
 export MACRO_PLACE_HALO = 2 2
 export PLACE_DENSITY = 0.55
-# Hold is repaired before routing on estimated wires. The routed wires and
-# the extracted clock tree made repaired paths faster by up to 46 ps (the
-# output ports of arbor-dwt, whose minimum delays need about 110 ps of hold
-# buffering at the fast corner), so the repair aims 75 ps above zero (the
-# clock, its uncertainty and the port delays stay as constrained).
-export HOLD_SLACK_MARGIN = 75
+# Hold is repaired before routing on estimated wires; the routed wires move
+# a repaired path by a few ps, so the repair aims 25 ps above zero (the clock
+# and its uncertainty stay as constrained).
+export HOLD_SLACK_MARGIN = 25
 
 export NUM_CORES ?= $(shell nproc)
