@@ -21,6 +21,11 @@ export VERILOG_INCLUDE_DIRS = $(ARBOR_RTL)/arbor_dwt
 export VERILOG_DEFINES = -D ARBOR_ASAP7
 export VERILOG_TOP_PARAMS = PIX_W $(PIX_W)
 export SDC_FILE = $(ARBOR_FLOW_DIR)/constraint.sdc
+# The global-route stage's hold repair aims higher at the output ports than
+# the constraint (the reason is in the first script); sign-off uses the
+# constraint.
+export PRE_GLOBAL_ROUTE_TCL = $(ARBOR_FLOW_DIR)/grt_output_hold_pre.tcl
+export POST_GLOBAL_ROUTE_TCL = $(ARBOR_FLOW_DIR)/grt_output_hold_post.tcl
 
 export ADDITIONAL_LEFS = $(PLATFORM_DIR)/lef/fakeram7_2048x39.lef
 export ADDITIONAL_LIBS = $(PLATFORM_DIR)/lib/NLDM/fakeram7_2048x39.lib
