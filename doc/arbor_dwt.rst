@@ -1126,6 +1126,19 @@ arbor_dwt_mem_chk    one owner drives the memory port; engine outputs agree
                      with the sequencer's tags; credits conserved (free
                      credits, reserved beats, input register, FIFO count,
                      output register and returns add up to OUT_CREDITS)
+arbor_dwt_port_chk   per pass, from STATUS.PHASE and LEVEL and the
+                     descriptor: every access inside the level array; no
+                     word read twice or after it was written, none written
+                     before it was read or twice; row-pass writes only to
+                     words of the next level; a finished pass made
+                     W_k x H_k / 2 reads and W_k x H_k / 2 (column pass),
+                     W_k x H_k / 8 (row pass below the last level) or no
+                     writes, so no write is pending when the next pass
+                     starts; column-pass writes are the L and H words of the
+                     engines' pairs (reference queue), in order, at the
+                     addresses of `Tile memory`_, with at most COL_WQ_DEPTH
+                     complete words waiting for the port
+                     (in ``arbor_dwt_mem_chk.sv``, bound to the top level)
 ==================== =======================================================
 
 Each checker file in ``rtl/arbor_dwt/chk`` ends with the ``bind`` statement that
@@ -1159,7 +1172,9 @@ group                       cover points
 phases                      every PHASE reached; a column pass at LEVELS_MAX
 ABORT                       in LOAD, on and after the last pixel, in the
                             cycle of ing_load_done, in ROW, COL, DRAIN,
-                            after the last read; ignored in IDLE, before the
+                            after the last read; in the cycle of a column
+                            pass's last read; in DRAIN with column-pass
+                            words queued; ignored in IDLE, before the
                             first pixel and in DISCARD
 errors                      SHORT, LONG, DISCARD ended, START while busy,
                             unmapped and unaligned APB, reset in LOAD and in
@@ -1171,7 +1186,8 @@ configuration               size or level change at a boundary; rejected at a
 flow control                coef_ready low for 64 cycles or more with a beat
                             waiting; every credit held in the output unit
                             (FIFO 31 beats and the output register); a read
-                            waiting for credits
+                            waiting for credits; the column-pass write queue
+                            at its peak of COL_WQ_DEPTH = 5 words
 tiles                       RCT, bypass, GRAY, signed; 8 x 8 at two levels;
                             64 x 64 at LEVELS_MAX; non-square; 12-bit full
                             scale at three levels

@@ -39,11 +39,16 @@ localparam integer OUT_FIFO_DEPTH = 32;
 localparam integer OUT_CREDITS = 32;
 localparam integer OUT_CREDIT_W = $clog2(OUT_CREDITS + 1);
 localparam integer BEATS_PER_READ_MAX = 4;
-// Column-pass write queue, in words. A pair row of a column group queues two
-// words in each of two write-slot cycles four cycles apart; the last two rows
-// of a group both complete pairs, four cycles apart, so eight words arrive in
-// seven cycles against three write slots, and five wait at the peak.
+// Column-pass write queue, in words. A pair row of a column group read from
+// cycle t queues two words in each of two write-slot cycles two cycles apart
+// (t + 7 and t + 9); the last two rows of a group both complete pairs, four
+// cycles apart, so eight words arrive in seven cycles against three write
+// slots, and five wait at the peak.
 localparam integer COL_WQ_DEPTH = 5;
+// A push appends the L and the H word of a column-pass context pair: two
+// valid bits of the queue's thermometer at once.
+localparam integer COL_WQ_PUSH_WORDS = 2;
+localparam [COL_WQ_PUSH_WORDS-1:0] COL_WQ_PUSH_VALID = {COL_WQ_PUSH_WORDS{1'b1}};
 
 // ---------------------------------------------------------------------------
 // Subband codes (coef_band)

@@ -146,7 +146,7 @@ module arbor_dwt_seq (
   localparam [2:0] BEATS_ONE = 3'd1;
   localparam [2:0] BEATS_TWO = 3'd2;
   localparam [2:0] BEATS_FOUR = 3'd4;
-  localparam [2:0] BEATS_MARKER = 3'd1;
+  localparam [2:0] BEATS_MARKER = 3'd1;  // equal to BEATS_ONE (guarded below)
   localparam [OUT_CREDIT_W-1:0] CREDIT_FULL = OUT_CREDITS[OUT_CREDIT_W-1:0];
   localparam [OUT_CREDIT_W-1:0] CREDIT_READ_MIN = BEATS_PER_READ_MAX[OUT_CREDIT_W-1:0];
   // Steps of the credit count, two's complement.
@@ -943,7 +943,7 @@ module arbor_dwt_seq (
   // Write queue: a push appends the L word, then the H word, after the last
   // valid entry; a pop shifts every entry one place towards the head. Pushes
   // come in write slots and pops in read slots, so they never meet.
-  wire [COL_WQ_DEPTH+1:0] seq_wq_filled = {seq_wq_valid_q, 2'b11};
+  wire [COL_WQ_DEPTH+COL_WQ_PUSH_WORDS-1:0] seq_wq_filled = {seq_wq_valid_q, COL_WQ_PUSH_VALID};
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -951,7 +951,7 @@ module arbor_dwt_seq (
     end else if (seq_wq_pop) begin
       seq_wq_valid_q <= {1'b0, seq_wq_valid_q[COL_WQ_DEPTH-1:1]};
     end else if (seq_wq_push) begin
-      seq_wq_valid_q <= {seq_wq_valid_q[COL_WQ_DEPTH-3:0], 2'b11};
+      seq_wq_valid_q <= {seq_wq_valid_q[COL_WQ_DEPTH-COL_WQ_PUSH_WORDS-1:0], COL_WQ_PUSH_VALID};
     end
   end
 
@@ -996,5 +996,21 @@ module arbor_dwt_seq (
       seq_mem_wdata <= seq_wq_data_q[LANES*WORD_W-1:0];
     end
   end
+
+  // ---------------------------------------------------------------------------
+  // Parameter guards: elaboration stops at a module that exists nowhere.
+  // ---------------------------------------------------------------------------
+  // The credit-step table lists the one-credit steps once, under BEATS_ONE,
+  // which covers a marker only while the two codes are equal. The write
+  // queue takes COL_WQ_PUSH_WORDS valid bits at a push, so it must be deeper
+  // than a push (the shift above keeps COL_WQ_DEPTH - COL_WQ_PUSH_WORDS bits).
+  generate
+    if (BEATS_MARKER != BEATS_ONE) begin : g_marker_beats_not_one
+      arbor_dwt_seq_marker_step_not_in_credit_table u_marker_beats (.clk(clk));
+    end
+    if (COL_WQ_DEPTH <= COL_WQ_PUSH_WORDS) begin : g_write_queue_too_shallow
+      arbor_dwt_seq_write_queue_not_deeper_than_a_push u_write_queue_depth (.clk(clk));
+    end
+  endgenerate
 
 endmodule

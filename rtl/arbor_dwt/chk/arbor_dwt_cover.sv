@@ -1,7 +1,7 @@
 // arbor-dwt test-plan cover points: every phase, ABORT in each phase, the
 // error table of the specification, configuration changes at boundaries,
-// backpressure and a full output FIFO, and the corner cases of the
-// requirements. Counted by the coverage build; the design does not use them.
+// backpressure, a full output FIFO and a full write queue, and the corner
+// cases of the requirements. Counted by the coverage build only.
 
 module arbor_dwt_cover (
     clk,
@@ -38,6 +38,8 @@ module arbor_dwt_cover (
     seq_desc_gray,
     seq_tile_levels_q,
     seq_credit_stall,
+    seq_last_read_due,
+    seq_wq_valid_q,
     cfg_done,
     cfg_reject,
     cfg_act_enable,
@@ -125,6 +127,9 @@ module arbor_dwt_cover (
   input logic seq_desc_gray;
   input logic [LEVEL_W-1:0] seq_tile_levels_q;
   input logic seq_credit_stall;
+  // The pass's last read is decided in this cycle unless ABORT stops it.
+  input logic seq_last_read_due;
+  input logic [COL_WQ_DEPTH-1:0] seq_wq_valid_q;  // column-pass write queue
   input logic cfg_done;
   input logic cfg_reject;
   input logic cfg_act_enable;
@@ -201,6 +206,12 @@ module arbor_dwt_cover (
   c_abort_after_last_read :
   cover property (@(posedge clk) disable iff (!rst_n)
       regs_abort && seq_state_q == ST_DRAIN && !seq_col_pass_q && seq_last_level);
+  c_abort_on_last_column_read :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      regs_abort && seq_state_q == ST_COL && seq_last_read_due);
+  c_abort_drain_words_queued :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      regs_abort && seq_state_q == ST_DRAIN && seq_wq_valid_q[0]);
   c_abort_ignored_idle :
   cover property (@(posedge clk) disable iff (!rst_n) regs_abort && seq_state_q == ST_IDLE);
   c_abort_ignored_before_first_pixel :
@@ -283,6 +294,8 @@ module arbor_dwt_cover (
   cover property (@(posedge clk) disable iff (!rst_n) out_count_q == FIFO_FULL && coef_valid);
   c_read_waits_for_credit :
   cover property (@(posedge clk) disable iff (!rst_n) seq_credit_stall);
+  c_write_queue_peak :
+  cover property (@(posedge clk) disable iff (!rst_n) &seq_wq_valid_q);
 
   // ---------------------------------------------------------------------------
   // Tiles: component modes, sizes, and 12-bit full scale at three levels
@@ -356,6 +369,8 @@ bind arbor_dwt arbor_dwt_cover #(
     .seq_tile_levels_q(u_seq.seq_tile_levels_q),
     .seq_credit_stall(u_seq.seq_reading && !u_seq.seq_read_slot_q && !regs_abort
         && u_seq.seq_rd_makes_beats && !u_seq.seq_credit_read_ok_q),
+    .seq_last_read_due(u_seq.seq_reading && !u_seq.seq_read_slot_q && u_seq.seq_rd_last_read),
+    .seq_wq_valid_q(u_seq.seq_wq_valid_q),
     .cfg_done(cfg_done),
     .cfg_reject(cfg_reject),
     .cfg_act_enable(cfg_act_enable),

@@ -1,10 +1,8 @@
-// arbor-dwt sequencer checker: tile FSM legal; output credits within the
-// credit pool, never more taken than free, reserved exactly for the beats in
-// the pipeline and covering every read; column-pass reads make no beat;
-// marker never with a beat; reads and writes in their slots; write buffer
-// and write queue never overflow; passes started after the previous pass's
-// writes; memory port driven only while owned; loads started only from a
-// boundary.
+// arbor-dwt sequencer checker: tile FSM legal, loads started from a boundary;
+// credits within the pool, never overspent, reserved exactly for the beats in
+// the pipeline; marker alone; reads and writes in their slots; write buffer
+// and queue never overflow; no pass starts with a write pending; port driven
+// only while owned. arbor_dwt_port_chk checks each pass's accesses.
 
 module arbor_dwt_seq_chk (
     clk,
@@ -22,7 +20,6 @@ module arbor_dwt_seq_chk (
     seq_wr_now,
     seq_wbuf_valid_q,
     seq_wq_push,
-    seq_wq_pop,
     seq_wq_valid_q,
     seq_tag_writes,
     seq_rd_valid_s0,
@@ -119,7 +116,6 @@ module arbor_dwt_seq_chk (
   input logic seq_wr_now;
   input logic seq_wbuf_valid_q;
   input logic seq_wq_push;
-  input logic seq_wq_pop;
   input logic [COL_WQ_DEPTH-1:0] seq_wq_valid_q;
   // Bit k: pair-tag stage k holds a pair that will be written back.
   input logic [TAG_STAGES-1:0] seq_tag_writes;
@@ -243,11 +239,6 @@ module arbor_dwt_seq_chk (
       1'b0, seq_rd_line_end_s2, seq_rd_odd_row_s2
   ) : 0) + chk_tag_beats + int'(seq_mark);
 
-  a_column_read_makes_no_beat :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      seq_rd_issue && seq_col_pass_q |-> seq_rd_beats == 3'd0)
-  else $error("column-pass read reserved %0d beats", seq_rd_beats);
-
   a_no_beat_in_column_pass :
   assert property (@(posedge clk) disable iff (!rst_n) seq_any_beat |-> !seq_col_pass_q)
   else $error("beat tagged in a column pass");
@@ -299,9 +290,9 @@ module arbor_dwt_seq_chk (
   else $error("write-back while the one-entry write buffer is full");
 
   // The column pass's write queue: two words pushed only where two entries
-  // are free, pushes only in write slots (pops come in read slots, so the
-  // two never meet), and the queue in use only in a column pass or its
-  // drain.
+  // are free, pushes only in write slots (the queue pops only in read
+  // slots, so the two never meet), and words held only in a column pass or
+  // its drain. Its words and their order: arbor_dwt_port_chk.
   a_write_queue_no_overflow :
   assert property (@(posedge clk) disable iff (!rst_n)
       seq_wq_push |-> !seq_wq_valid_q[COL_WQ_DEPTH-2])
@@ -318,24 +309,13 @@ module arbor_dwt_seq_chk (
   assert property (@(posedge clk) disable iff (!rst_n) seq_wq_push |-> !seq_read_slot_q)
   else $error("write queue pushed in a read slot, where it may pop");
 
-  a_write_queue_pop_in_read_slot :
-  assert property (@(posedge clk) disable iff (!rst_n) seq_wq_pop |-> seq_read_slot_q)
-  else $error("write queue popped outside a read slot");
-
-  a_write_queue_thermometer :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      ((seq_wq_valid_q + 1'b1) & seq_wq_valid_q) == '0)
-  else $error("write queue valid bits %b are not a thermometer", seq_wq_valid_q);
-
   a_write_queue_only_in_column_pass :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      seq_wq_push || seq_wq_valid_q[0] |-> seq_col_pass_q)
-  else $error("write queue in use outside a column pass");
+  assert property (@(posedge clk) disable iff (!rst_n) seq_wq_valid_q[0] |-> seq_col_pass_q)
+  else $error("write queue holds words outside a column pass");
 
-  a_row_writes_only_in_row_pass :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      seq_wr_now || seq_wbuf_valid_q |-> !seq_col_pass_q)
-  else $error("row-pass write-back in a column pass");
+  a_write_buffer_only_in_row_pass :
+  assert property (@(posedge clk) disable iff (!rst_n) seq_wbuf_valid_q |-> !seq_col_pass_q)
+  else $error("row-pass write buffer holds a word in a column pass");
 
   a_one_sample_per_cycle :
   assert property (@(posedge clk) disable iff (!rst_n) !(seq_rd_valid_s1 && seq_rd_valid_s2))
@@ -404,7 +384,6 @@ bind arbor_dwt_seq arbor_dwt_seq_chk #(
     .seq_wr_now(seq_wr_now),
     .seq_wbuf_valid_q(seq_wbuf_valid_q),
     .seq_wq_push(seq_wq_push),
-    .seq_wq_pop(seq_wq_pop),
     .seq_wq_valid_q(seq_wq_valid_q),
     .seq_tag_writes({
       seq_pair_tag_s3[PT_VALID] & seq_pair_tag_s3[PT_WRITE],

@@ -1,8 +1,8 @@
 // Formal harness of the sequencer: tile FSM legal, output credits within the
-// credit pool and never overspent, column-pass reads without beats, port
-// access only while owned and in its slot, marker never with a beat. The
-// configuration, ingest and output units are free inputs held to their
-// obligations in the specification.
+// credit pool and never overspent, no beat in a column pass, port access only
+// while owned and in its slot, marker never with a beat. The configuration,
+// ingest and output units are free inputs held to their obligations in the
+// specification, the active set to a legal one.
 
 module arbor_dwt_seq_formal (
     clk,
@@ -48,6 +48,18 @@ module arbor_dwt_seq_formal (
   // One bit wider than the credit count, so that a model overflow shows.
   localparam integer BEATS_W = OUT_CREDIT_W + 1;
   localparam [BEATS_W-1:0] CREDIT_POOL = OUT_CREDITS[BEATS_W-1:0];
+  // Beats a row-pass read reserves (seq_rd_beats): HL alone; one pair or two
+  // HLs; two pairs.
+  localparam [2:0] READ_BEATS_ONE = 3'd1;
+  localparam [2:0] READ_BEATS_TWO = 3'd2;
+  localparam [2:0] READ_BEATS_FOUR = 3'd4;
+  // Legal active set (the specification, section Validation): sides 8 to
+  // MAX_TILE, 1 to LEVELS_MAX levels.
+  localparam [LOG2W_W-1:0] LOG2_SIDE_MIN = 3;
+  localparam [LOG2W_W-1:0] LOG2_SIDE_MAX = LOG2_TILE[LOG2W_W-1:0];
+  localparam [LEVEL_W-1:0] LEVELS_MIN = 1;
+  localparam [LEVEL_W-1:0] LEVELS_TOP = LEVELS_MAX[LEVEL_W-1:0];
+  localparam integer ACT_W = 4 + LEVEL_W + 2 * LOG2W_W;
 
   input wire clk;
   input wire rst_n;
@@ -195,6 +207,32 @@ module arbor_dwt_seq_formal (
 
   assume property (@(posedge clk) cfg_done == cfg_req_s2);
   assume property (@(posedge clk) !cfg_reject || cfg_done);
+
+  // The active set is always legal: power-of-two sides 8 to MAX_TILE,
+  // 1 <= L <= LEVELS_MAX, (min(W, H) >> L) >= 2 (log2 W > L and log2 H > L),
+  // not GRAY with RCT. It changes only in a cycle with cfg_done and no
+  // cfg_reject (a validation that accepts), and is stable otherwise.
+  wire act_sides_legal = (cfg_act_log2w >= LOG2_SIDE_MIN) && (cfg_act_log2w <= LOG2_SIDE_MAX)
+      && (cfg_act_log2h >= LOG2_SIDE_MIN) && (cfg_act_log2h <= LOG2_SIDE_MAX);
+  wire act_levels_legal = (cfg_act_levels >= LEVELS_MIN) && (cfg_act_levels <= LEVELS_TOP)
+      && (cfg_act_log2w > cfg_act_levels) && (cfg_act_log2h > cfg_act_levels);
+  assume property (@(posedge clk) act_sides_legal && act_levels_legal
+      && !(cfg_act_gray && cfg_act_rct));
+
+  wire [ACT_W-1:0] act_set = {
+    cfg_act_enable,
+    cfg_act_signed,
+    cfg_act_rct,
+    cfg_act_gray,
+    cfg_act_levels,
+    cfg_act_log2w,
+    cfg_act_log2h
+  };
+  reg [ACT_W-1:0] act_set_prev_q;  // only compared after the reset cycle
+  always @(posedge clk) act_set_prev_q <= act_set;
+
+  assume property (@(posedge clk) !formal_started_q || (act_set == act_set_prev_q)
+      || (cfg_done && !cfg_reject));
 
   // The ingest ends a tile only during LOAD, with one end event at a time.
   wire [3:0] ing_end_events = {ing_load_done, ing_short_err, ing_long_err, ing_abort_taken};
@@ -344,23 +382,38 @@ module arbor_dwt_seq_formal (
   seq_write_in_write_slot :
   assert property (@(posedge clk) !(seq_mem_ce && seq_mem_we) || !dut.seq_read_slot_q);
 
-  // Column-pass reads reserve no credit.
-  seq_column_read_no_beat :
-  assert property (@(posedge clk) !(dut.seq_rd_issue && dut.seq_col_pass_q)
-      || (dut.seq_rd_beats == 3'd0));
+  // The column pass makes no beat (its reads reserving none is part of
+  // seq_reserved_in_pipeline).
+  seq_no_beat_in_column_pass :
+  assert property (@(posedge clk) !(seq_beat_lo_valid || seq_beat_hi_valid) || !dut.seq_col_pass_q);
 
   // The abort marker never shares a cycle with a beat.
   seq_mark_without_beat :
   assert property (@(posedge clk) !seq_mark || !(seq_beat_lo_valid || seq_beat_hi_valid));
 
+  // Not proved here: the bound of the column pass's write queue
+  // (COL_WQ_DEPTH words). It follows from the port schedule (a pair row's
+  // two pushes two cycles apart, the last two rows of a group four cycles
+  // apart) and is not inductive without invariants of that schedule;
+  // arbor_dwt_seq_chk and arbor_dwt_port_chk assert it in simulation.
+
   // ---------------------------------------------------------------------------
-  // Reachability, so that the proof cannot pass vacuously: a marker, a write
-  // on the port, a row-pass read of the last word of an odd row reserving
-  // its 4 credits, and a beat in a cycle that returns a credit.
+  // Reachability with legal tiles, so that the proof cannot pass vacuously: a
+  // marker, a write on the port, row-pass reads reserving 1 credit (a word
+  // p > 0, not the last, of an even row below the last level: HL alone), 2
+  // (the last word of such a row, two HLs; or a middle word of an odd row or
+  // of any row at the last level: one pair) and 4 (the last word of any row at
+  // the last level, whose LL is a beat there, or of an odd row below it: two
+  // pairs), and a beat in a cycle that returns a credit. A row pass begins
+  // only after LOAD and the whole COL(1) of the 8 x 8 tile, some 86 cycles
+  // after reset, so the cover task searches steps 91 to 103
+  // (arbor_dwt_seq.sby); it reaches all six there.
   // ---------------------------------------------------------------------------
   cover property (@(posedge clk) seq_mark);
   cover property (@(posedge clk) seq_mem_ce && seq_mem_we);
-  cover property (@(posedge clk) dut.seq_rd_issue && (dut.seq_rd_beats == 3'd4));
+  cover property (@(posedge clk) dut.seq_rd_issue && (dut.seq_rd_beats == READ_BEATS_ONE));
+  cover property (@(posedge clk) dut.seq_rd_issue && (dut.seq_rd_beats == READ_BEATS_TWO));
+  cover property (@(posedge clk) dut.seq_rd_issue && (dut.seq_rd_beats == READ_BEATS_FOUR));
   cover property (@(posedge clk) seq_beat_hi_valid && out_pop);
 
 endmodule

@@ -30,7 +30,8 @@ DATAPATH = {
     "regs": r"regs_shd_\w+|regs_\w+_word|apb_prdata",
     "ingest": r"ing_(red|green|blue)_(s0|ext)|ing_lane[0-2]_s[12]|ing_green_s1|ing_luma\w*|ing_even[0-2]_q"
     r"|ing_mem_wdata|ing_shift_mask",
-    "seq": r"seq_rd_data_s2|seq_lift_data|seq_wr_data|seq_(lo|hi)_hold_q|seq_wbuf_data_q|seq_mem_wdata",
+    "seq": r"seq_rd_data_s2|seq_lift_data|seq_wr_data|seq_wr_hi_data|seq_(lo|hi)_hold_q|seq_wbuf_data_q"
+    r"|seq_wq_data_q|seq_mem_wdata",
     "out": r"out_(lo|hi)_masked|out_(first|second)_beat_(d|s0)|out_fifo_q|out_head|coef_(data|lanes|level|band|row|col|last|abort)",
     "sram_sp": r"sram_array|sram_rdata_q|mem_rdata",
 }

@@ -1,6 +1,7 @@
 """Top-level cocotb tests of arbor-dwt's ABORT command: with no tile in flight,
 during LOAD and on its last pixels, in every pass phase, swept over the end of
-the load and over the last read of a tile.
+the load, over the last read of the first column pass and over the last read
+of a tile.
 """
 
 import cocotb
@@ -449,3 +450,105 @@ async def test_abort_after_last_read(dut):
 
 
 # The access phase of the sweeping UPDATE, in cycles from the transfer of the
+
+
+# The ABORT pulse, in cycles from the last cycle of COL(1) on a reference tile
+# of the same timing: the cycle in which the pass's last read is decided (the
+# pass ends when its last read is issued, and STATUS.PHASE shows DRAIN from
+# the next cycle). The command pulses the cycle after its access phase.
+LAST_COLUMN_READ_SWEEP = range(-3, 4)
+TAKEN_IN_COL = "COL(1)"
+TAKEN_IN_DRAIN = "the DRAIN after COL(1)"
+
+
+def last_cycle_of(trace, first, phase, level):
+    """The last cycle of the first run of `phase` at `level` from cycle `first` on."""
+    cycle = first
+    while trace.at(cycle) != (phase, level):
+        cycle += 1
+    while trace.at(cycle + 1) == (phase, level):
+        cycle += 1
+    return cycle
+
+
+@cocotb.test()
+async def test_abort_on_last_column_read(dut):
+    """ABORT swept over the last read of the first column pass, one tile per
+    offset from three cycles before the cycle in which a reference tile's COL(1)
+    decides its last read to three after it. Every pulse falls in COL(1) or in
+    the DRAIN after it, and both occur; neither makes a beat, so the marker is
+    the tile's only beat (dwt_model.aborted_prefix_range); every offset counts
+    one marker and sets ABORT_DONE, and the good tile after it is bit-exact.
+    Every swept tile enters COL(1) as many cycles after its last pixel as the
+    reference does, so offset 0 is the cycle of the last read."""
+    cfg = TileConfig(8, 8, 2)
+    env = await start_env(dut, (2 * len(LAST_COLUMN_READ_SWEEP) + 1) * tile_cycles(cfg) + 20000)
+    trace = PhaseTrace(env)
+    await env.begin(cfg)
+
+    reference = env.tile(image(env, "noise", cfg, seed=500), cfg, "reference", hold_tail=1)
+    env.source.start([reference])
+    pixel_cycle, _ = await place_held_pixel_and_writes(env, reference, [])
+    await wait_closed(env, reference.label)
+    await env.cycles(2)
+    col_start = next(cycle for cycle in range(pixel_cycle, pixel_cycle + 1000) if trace.at(cycle) == (PHASE_COL, 1))
+    last_read = last_cycle_of(trace, col_start, PHASE_COL, 1)
+    assert trace.at(last_read + 1) == (PHASE_DRAIN, 1), f"reference: {trace.at(last_read + 1)} after COL(1)"
+    col_delay, last_read_delay = col_start - pixel_cycle, last_read - pixel_cycle
+    env.log.info(f"reference: COL(1) from {col_delay} to {last_read_delay} cycles after the last pixel")
+
+    runs = []
+    segments = []
+    for index, offset in enumerate(LAST_COLUMN_READ_SWEEP):
+        label = f"ABORT {offset:+d} cycles from the last read of COL(1)"
+        pixels = image(env, "noise", cfg, seed=510 + index)
+        swept = tile_segment(pixels, env.pix_w, label, hold_tail=1)
+        env.scoreboard.expect_aborted(env.expected(pixels, cfg), label)
+        good = env.tile(image(env, "ramp_d", cfg, seed=530 + index), cfg, f"after {label}")
+        segments += [swept, good]
+        runs.append((offset, swept, good))
+    env.source.start(segments)
+
+    outcomes = {}
+    fewest, most = dwt_model.aborted_prefix_range(cfg, PHASE_COL, 1)
+    assert (fewest, most) == dwt_model.aborted_prefix_range(cfg, PHASE_DRAIN, 1, entered_from=PHASE_COL)
+    for index, (offset, swept, good) in enumerate(runs):
+        pulse_delay = last_read_delay + offset
+        pixel_cycle, (access_cycle,) = await place_held_pixel_and_writes(
+            env, swept, [(pulse_delay - 1, [(REG_CMD, CMD_ABORT)])]
+        )
+        pulse_cycle = access_cycle + 1
+        assert pulse_cycle - pixel_cycle == pulse_delay, f"bench: ABORT pulse in cycle {pulse_cycle}"
+        await wait_closed(env, swept.label)
+        tile = expected_tile(env, swept.label)
+        swept_col_start = next(
+            cycle for cycle in range(pixel_cycle, pixel_cycle + 1000) if trace.at(cycle) == (PHASE_COL, 1)
+        )
+        assert swept_col_start - pixel_cycle == col_delay, (
+            f"{swept.label}: COL(1) entered {swept_col_start - pixel_cycle} cycles after the last pixel, "
+            f"the reference {col_delay}: the tiles' timings differ"
+        )
+        pulse_phase = trace.at(pulse_cycle)
+        if pulse_phase == (PHASE_COL, 1):
+            taken = TAKEN_IN_COL
+        elif pulse_phase == (PHASE_DRAIN, 1) and trace.phase_before(pulse_cycle) == PHASE_COL:
+            taken = TAKEN_IN_DRAIN
+        else:
+            raise AssertionError(
+                f"{swept.label}: ABORT pulsed in {describe_phase(*pulse_phase)}, wanted COL(1) or the DRAIN after it"
+            )
+        assert fewest <= tile.received - 1 <= most, (
+            f"{swept.label}: ABORT in {taken}, yet {tile.received - 1} beats before the marker, "
+            f"expected {fewest} .. {most}"
+        )
+        outcomes[offset] = taken
+        env.log.info(f"{swept.label}: pulse in {taken}, {tile.received - 1} beats before the marker")
+        await wait_closed(env, good.label)
+        await env.check_sticky(STICKY_TILE_DONE | STICKY_ABORT_DONE, swept.label)
+        await check_counts(env, index + 2, index + 1, swept.label)
+    await env.finish()
+    summary = ", ".join(f"{offset:+d}: {taken}" for offset, taken in outcomes.items())
+    env.log.info(f"ABORT offset from the last column read -> pulse in: {summary}")
+    assert outcomes[0] == TAKEN_IN_COL and TAKEN_IN_DRAIN in outcomes.values(), (
+        f"the sweep did not cross the end of COL(1): {outcomes}"
+    )

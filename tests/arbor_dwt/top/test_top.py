@@ -47,6 +47,7 @@ TEST_MODULES = {
         "test_abort_in_passes",
         "test_abort_on_load_done",
         "test_abort_after_last_read",
+        "test_abort_on_last_column_read",
     ],
     "arbor_dwt.top.reset_tests": [
         "test_reset_in_load",
@@ -86,6 +87,7 @@ DIRECTED_8 = [
     "test_reset_in_passes",
     "test_abort_on_load_done",
     "test_abort_after_last_read",
+    "test_abort_on_last_column_read",
     "test_update_as_pending_consumed",
     "test_marker_abort_fifo_full",
     "test_marker_short_fifo_full",
