@@ -34,12 +34,13 @@ set reset_min_delay 36
 # An output must not change before the receiving flop's hold time after the
 # receiver's clock edge. The hold time of a DFFHQNx1 or DFFASRHQNx1 D pin is
 # at most 12.7 ps for data and clock edges of 5 to 40 ps: 13 ps, rounded up.
-# The receiver's clock latency is taken as late as that of this block's own
-# latest flop, where a balanced SoC clock tree puts a neighbour's flops:
-# 270 ps (the layout's clock tree reaches its flops 217 to 269 ps after the
-# clk pin at the fast corner; measure again when the tree changes). With the
-# inputs' zero, each check takes the end of that window worst for it. A
-# negative minimum output delay is a requirement after the edge.
+# The receiver's clock latency is the SoC's budget for a same-clock
+# neighbour, 270 ps, the figure of arbor-dwt's constraints (whose routed
+# tree reaches its clock pins 140 to 174 ps after clk at the fast corner),
+# until this block's own layout measures its tree. With the inputs' zero,
+# each check takes the end of that window worst for it: a neighbour clocked
+# no earlier than the edge at clk and no later than the budget. A negative
+# minimum output delay is a requirement after the edge.
 set receiver_clock_latency 270
 set receiver_hold 13
 set output_min_delay [expr {-($receiver_clock_latency + $receiver_hold)}]
