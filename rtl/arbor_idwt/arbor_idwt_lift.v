@@ -22,11 +22,7 @@ module arbor_idwt_lift (
   parameter MAX_TILE = 64;
   parameter LEVELS_MAX = 3;
   `include "arbor_idwt_defs.vh"
-
-  // Rounding constant of step 1, at the width of its sum.
-  localparam [COEF_W+1:0] STEP1_ROUND = 2;
-  localparam [COEF_W-1:0] SAT_POS = COEF_MAX[COEF_W-1:0];
-  localparam [COEF_W-1:0] SAT_NEG = COEF_MIN[COEF_W-1:0];
+  `include "arbor_idwt_lifting.vh"
 
   input wire clk;
   input wire rst_n;
@@ -41,21 +37,6 @@ module arbor_idwt_lift (
   output reg [COEF_W-1:0] ilift_even;
   output reg [COEF_W-1:0] ilift_odd;
   output reg ilift_sat;
-
-  // A result of COEF_W + 1 bits cut to COEF_W bits: kept when its two top
-  // bits agree, else the bound of its sign (a mux after the adder).
-  function [COEF_W-1:0] saturate;
-    input [COEF_W:0] wide;
-    begin
-      if (wide[COEF_W] == wide[COEF_W-1]) begin
-        saturate = wide[COEF_W-1:0];
-      end else if (wide[COEF_W]) begin
-        saturate = SAT_NEG;
-      end else begin
-        saturate = SAT_POS;
-      end
-    end
-  endfunction
 
   // -------------------------------------------------------------------------
   // Line contexts

@@ -41,6 +41,7 @@ module arbor_idwt_vlift (
   parameter MAX_TILE = 64;
   parameter LEVELS_MAX = 3;
   `include "arbor_idwt_defs.vh"
+  `include "arbor_idwt_lifting.vh"
 
   // Column control, carried from issue (v0) to the output (v6).
   localparam integer CT_FLUSH = 0;  // a flush row: nothing written
@@ -52,10 +53,6 @@ module arbor_idwt_vlift (
   localparam integer CT_W = 6;
   localparam integer STAGES = 6;  // v1 .. v6
 
-  // Rounding constant of step 1, at the width of its sum.
-  localparam [COEF_W+1:0] STEP1_ROUND = 2;
-  localparam [COEF_W-1:0] SAT_POS = COEF_MAX[COEF_W-1:0];
-  localparam [COEF_W-1:0] SAT_NEG = COEF_MIN[COEF_W-1:0];
   // Bits of a state word above the state: at least one, as 64 is no
   // multiple of three.
   localparam integer PAD_W = VL_RF_DATA_W - VL_STATE_W;
@@ -96,21 +93,6 @@ module arbor_idwt_vlift (
   output wire ivl_desc_rct;
   output wire ivl_desc_gray;
   output reg [LANES-1:0] ivl_sat;
-
-  // A result of COEF_W + 1 bits cut to COEF_W bits: kept when its two top
-  // bits agree, else the bound of its sign (a mux after the adder).
-  function [COEF_W-1:0] saturate;
-    input [COEF_W:0] wide;
-    begin
-      if (wide[COEF_W] == wide[COEF_W-1]) begin
-        saturate = wide[COEF_W-1:0];
-      end else if (wide[COEF_W]) begin
-        saturate = SAT_NEG;
-      end else begin
-        saturate = SAT_POS;
-      end
-    end
-  endfunction
 
   // ---------------------------------------------------------------------------
   // v0: column issue. A pair's even column issues in its cycle, the odd one
