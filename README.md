@@ -54,7 +54,7 @@ it and ends with an `N passed, N failed` line.
 | `make coverage` | arbor-dwt: unit and top-level tests on coverage builds; fails below 90 % of the RTL's lines or branches, on a test-plan cover point never hit, or on missing data |
 | `make formal` | arbor-dwt: SymbiYosys proofs of the key control properties (`tests/arbor_dwt/formal`); any task not PASS fails |
 | `make mutants` | arbor-dwt: 30 deliberate test bugs, one-line RTL faults from `tests/arbor_dwt/mutants/mutants.tsv`, each applied to a copy of the RTL and run against the test named beside it |
-| `make pnr` | arbor-dwt, outside CI: the stock OpenROAD flow on ASAP7 at `PIX_W` (8 by default, `PIX_W=12` for the widest words), then `pnr-check` (routing, router DRC, setup at the slow and hold at the fast corner), `gate-tile` (the routed netlist through a whole tile, bit-exact against the model) and `gate-reset` (the routed netlist in Icarus from X: every control output known after reset) |
+| `make pnr` | arbor-dwt, outside CI: the stock OpenROAD flow on ASAP7 at `PIX_W` (8 by default, `PIX_W=12` for the widest words), then `pnr-check` (routing, router DRC, setup and hold at the slow and at the fast corner), `gate-tile` (the routed netlist through a whole tile, bit-exact against the model) and `gate-reset` (the routed netlist in Icarus from X: every control output known after reset) |
 
 Variables: `ARBOR_FULL_SWEEP=1 make test` runs the full size sweeps instead
 of the sampled CI subsets; `make test SOAK_SEEDS=N` adds N seeds to
@@ -65,7 +65,8 @@ arbor-dwt's constrained-random soak.
 RGB tiles in raster order on a valid/ready port, DC level shift, the
 reversible component transform (or bypass, or grayscale), 1 to LEVELS_MAX
 levels of bit-exact reversible 5/3 lifting in place in three tile memories
-(one fakeram7_2048x39 each), three component engines in parallel, tagged
+(one fakeram7_2048x39 each), each level a column pass then a row pass as in
+JPEG 2000 Part 1, annex F, three component engines in parallel, tagged
 coefficients out on a valid/ready port in which every output comes from a
 flop. Tile size, level count and mode change between tiles through shadow
 registers while pixels keep coming. Parameters `PIX_W` (8 to 12, default
@@ -79,52 +80,89 @@ three levels, coef_ready high), against the requirements' targets:
 | figure | measured | target |
 |---|---|---|
 | pixels into tile memory | 4,096 in 4,096 cycles | one pixel per clock |
-| last pixel to final beat | 10,821 cycles | at most 12,000 |
+| last pixel to final beat | 10,840 cycles | at most 12,000 |
 | final beat to next pix_ready | 1 cycle | at most 16 |
 | cycles a configuration change adds between two tiles | 2 | at most 16 |
 
 Measured by `make pnr` (stock OpenROAD flow, ASAP7, one 2,500 ps clock
-with 50 ps setup and 20 ps hold uncertainty, a delay on every port; setup
-at the slow corner WC, hold at the fast corner BC, on the routed database
-with extracted parasitics; `pnr-check`, `gate-tile` and `gate-reset`):
+with 50 ps setup and 20 ps hold uncertainty; every port with a maximum and
+a minimum delay, `flow/arbor_dwt/constraint.sdc`: an input may change
+32 ps after the edge, the reset 36 ps, and an output must hold until
+283 ps after it; setup and hold at the slow corner WC and at the fast
+corner BC, on the routed database with extracted parasitics; `pnr-check`,
+`gate-tile` and `gate-reset`):
 
 | figure | PIX_W 8 | PIX_W 12 | target |
 |---|---|---|---|
-| cells (standard cells + macros) | 24,793 + 3 | 28,682 + 3 | |
-| area, core utilisation | 13,473 um2 of 28,960 um2, 46.5 % | 14,106 um2, 48.7 % | |
-| nets routed, router DRC violations | all 22,223, 0 | all 26,100, 0 | all, 0 |
-| worst setup slack at WC | +977 ps | +956 ps | not negative |
-| worst hold slack at BC | +21.4 ps | -1.42 ps (missed, `KNOWN_ISSUES`) | not negative |
-| routed netlist through a 64 x 64 tile, bit-exact (`gate-tile`) | pass: 4,096 pixels in 4,096 cycles, last pixel to final beat 10,821 | pass: the 12-bit worst-case tile, 4,096 pixels in 4,096 cycles, last pixel to final beat 10,821 | |
+| cells (standard cells + macros) | 29,228 + 3 | 35,278 + 3 | |
+| area, core utilisation | 14,015 um2 of 28,960 um2, 48.4 % | 14,885 um2, 51.4 % | |
+| nets routed, router DRC violations | all 25,720, 0 | all 31,645, 0 | all, 0 |
+| worst setup slack at WC | +224.35 ps | +16.42 ps | not negative |
+| worst hold slack at WC | +67.38 ps | +60.58 ps | not negative |
+| worst setup slack at BC | +916.88 ps | +829.51 ps | not negative |
+| worst hold slack at BC | +15.56 ps | -0.99 ps (missed, `KNOWN_ISSUES`) | not negative |
+| worst hold slack at BC from the inputs, to the outputs, from the reset | +87.31, +35.97, +85.04 ps | +138.47, +19.84, +145.93 ps | not negative |
+| routed netlist through a 64 x 64 tile, bit-exact (`gate-tile`) | pass: 4,096 pixels in 4,096 cycles, last pixel to final beat 10,839 | pass: the 12-bit worst-case tile, 4,096 pixels in 4,096 cycles, last pixel to final beat 10,839 | |
 | routed netlist from X, control outputs known after reset (`gate-reset`) | pass | pass | |
 
-Both runs were made in two parts, each by the flow's own make with
-`flow/arbor_dwt/config.mk` in a work folder (the command `pnr-flow` runs),
-then `make pnr-check gate-tile gate-reset` on the results. The first part,
-without a hold repair margin, ran to the end at PIX_W 8 (hold missed by
-0.43 ps) and was stopped in detailed routing at PIX_W 12; both were resumed
-from the clock tree with the 25 ps margin now in `flow/asap7.mk` (the
-placement before the clock tree does not depend on it). The figures are the
-second part's. PIX_W 12 misses hold by 1.42 ps on one tile-memory address
-pin; it is listed, not waived, so `make pnr PIX_W=12` fails.
+The worst setup path at WC runs from an APB input (apb_psel at PIX_W 8,
+apb_paddr[0] at PIX_W 12) through the hold buffers that the minimum input
+delay needs into the APB decode: at PIX_W 8 the clock reaches the flops 140
+to 174 ps after clk at BC, so an input carries about 150 ps of hold delay
+there, about 700 ps at WC. That is why setup at WC is far below the
++977 ps of the release layout, which had no minimum port delays.
+
+The figures are those of the third run. The RTL is that of the
+column-first sequencer; the constant names and guards added to
+`arbor_dwt_seq.v` after the run were proved equivalent to it by eqy at both
+widths. Each run was the flow's own make with `flow/arbor_dwt/config.mk` in
+a work folder (the command `pnr-flow` runs), then `make pnr-check gate-tile
+gate-reset`:
+
+1. Hold repair 25 ps above zero (`HOLD_SLACK_MARGIN` in `flow/asap7.mk`).
+   PIX_W 8: every net routed, no DRC violation, setup +254.86 ps at WC and
+   +932.30 ps at BC, hold +67.67 ps at WC, but hold -21.41 ps at BC on
+   pix_ready, and 15 to 18 ps short on four more outputs: the repair before
+   routing had brought them to +25 ps on estimated parasitics, and the
+   extracted routed clock tree reaches the launching flops earlier, which a
+   flop-to-port path sees in full. gate-tile (10,839 cycles) and gate-reset
+   passed on that netlist. The PIX_W 12 run was stopped in detailed routing
+   once PIX_W 8 showed the miss.
+2. Every hold repair 75 ps above zero: at both widths the clock-tree
+   stage's repair found 5,272 and 6,165 endpoints below the margin (most
+   flop-to-flop paths sit 25 to 75 ps above zero) and stopped at the flow's
+   buffer limit (RSZ-0060). No layout.
+3. The figures above: 25 ps again, and the global-route stage's repair
+   aims 60 ps higher at the output ports only
+   (`flow/arbor_dwt/grt_output_hold_pre.tcl` and `_post.tcl`; routing and
+   sign-off time the ports as constrained). Both widths were resumed from
+   the first run's clock tree, whose settings are the same. PIX_W 8 passes
+   `make pnr`. PIX_W 12 misses hold at BC by 0.99 ps on one tile-memory
+   address pin (`KNOWN_ISSUES`), so `make pnr PIX_W=12` fails; its setup at
+   WC, +16.42 ps, has the same cause as PIX_W 8's: the inputs' hold buffers.
 
 Verification, each figure from the target named:
 
 - `make test`: every top-level coefficient against the model, whose inverse
-  rebuilds every test image exactly, at PIX_W 8 and 12 and at parameter sets
+  rebuilds every test image exactly and matches an independent JPEG 2000
+  Part 1 annex F inverse; the specification's smallest example (one
+  non-zero sample) beat by beat; the tile memory at the start of every pass
+  against the specification's in-place layout; at PIX_W 8 and 12 and at parameter sets
   from (MAX_TILE 8, LEVELS_MAX 2) to (256, 6); the ASAP7 build (the wrapper
   mapped to the macro model, which reads X where the macro's read data is
   undefined) through the cycle-budget test, a tile in each mode at PIX_W 8
   and 12 and a reset in the passes; the constrained-random soak at its four
-  named seeds, about 100 tiles each. For the release the soak ran
-  with `ARBOR_SOAK_SEEDS=16` (the variable `make test SOAK_SEEDS=16` sets):
-  the four named and 16 release seeds, all 20 passed.
-- `make coverage`: RTL lines 147/148 (99.3 %), branches 235/235 (100 %)
+  named seeds, about 100 tiles each. On the column-first sequencer the soak
+  ran with `ARBOR_SOAK_SEEDS=16` (the variable `make test SOAK_SEEDS=16`
+  sets): the four named and 16 release seeds, 2,015 tiles, all 20 passed.
+- `make coverage`: RTL lines 156/157 (99.4 %), branches 241/241 (100 %)
   with three unreachable sequencer branches excluded, each with its reason
-  (235/238 without), all 50 test-plan cover points hit; the line not reached
+  (241/244 without), all 53 test-plan cover points hit; the line not reached
   is the sequencer FSM's default arm.
 - `make formal`: every property group proved unbounded (k-induction or abc
-  pdr).
+  pdr), the sequencer's with a legal, stable active set assumed; its covers
+  reach 1-, 2- and 4-beat row-pass reads of a legal tile. The bound of the
+  column-pass write queue is checked in simulation only.
 - `make mutants`: of the 30 deliberate test bugs, 28 killed, one proved
   equivalent by eqy, one waived with its reason in the table.
 
@@ -133,10 +171,13 @@ Verification, each figure from the target named:
 Coefficients of a tile in arbor-dwt's beat format, in any order, one beat
 per clock, into two column-parity banks per component (six
 fakeram7_2048x39), with tag, lane-mask, count and duplicate checks against
-an occupancy bitmap in a fakeregfile_64x64; the inverse 5/3 from level L
-down to 1, three engines in parallel; the inverse RCT, level shift and
-clamp (sticky CLIP) fused with the level-1 row pass; pixels out in raster
-order, every output from a flop. Parameters as arbor-dwt's.
+an occupancy bitmap in a fakeregfile_64x64; the inverse 5/3 of JPEG 2000
+Part 1, annex F (each level a row pass, then a column pass) from level L
+down to 1, three engines in parallel; level 1 line by line, its column
+pass in a vertical unit behind the row pass with per-column state in three
+more fakeregfile_64x64; the inverse RCT, level shift and clamp (sticky
+CLIP) behind it; pixels out in raster order, every output from a flop.
+Parameters as arbor-dwt's.
 
 Measured by `make test` (top-level tests, 64 x 64 at three levels,
 pix_ready high):
@@ -144,18 +185,21 @@ pix_ready high):
 | figure | measured | target |
 |---|---|---|
 | beats into tile memory | 4,096 in 4,096 cycles | one beat per clock |
-| last coefficient to last pixel | 10,837 cycles | at most 12,000 |
+| last coefficient to last pixel | 6,863 cycles | at most 12,000 |
 | cycles a configuration change adds between two tiles | 3 | at most 16 |
 
 `make test` also runs the unit tests of the engine, load, output and
-registers, top-level tests over sizes, modes, three beat orders, clamping,
-every error case, aborts, backpressure and resets, and a round trip in RTL
-(arbor-dwt's coefficient port wired to arbor_idwt's input, every pixel out
-equal to the pixel in). Not run yet: layout, coverage, proofs and mutants,
-which come with the block's release. Synthesized and timed once to
-floorplan (ideal clocks, no wires) with `flow/arbor_idwt/config.mk`: no
-clock-group path fails at 2,500 ps; the closest, +248 ps at PIX_W 12, is
-in `KNOWN_ISSUES`.
+registers and the vertical unit, the model against an independent annex F
+inverse, top-level tests over sizes, modes, three beat orders, clamping,
+every error case, aborts in every phase, backpressure and resets, and a
+round trip in RTL (arbor-dwt's coefficient port wired to arbor_idwt's
+input, every pixel out equal to the pixel in). Not run yet: layout,
+coverage, proofs and mutants, which come with the block's release.
+Synthesized and timed to floorplan (ideal clocks, no wires) with
+`flow/arbor_idwt/config.mk`, the six banks and four register files placed
+in the die: no clock-group path fails at 2,500 ps; the closest are +955.85
+ps at PIX_W 8 and +248.38 ps at PIX_W 12 (the bitmap's write-data fanout,
+in `KNOWN_ISSUES`); the vertical unit's worst is over +1,200 ps.
 
 ## arbor_t1enc
 
@@ -187,9 +231,9 @@ of the block before when blocks follow each other:
 | 1 x 64 | 1,170 | 850 | 1,070: missed by 100 (odd widths, `KNOWN_ISSUES`) |
 
 `make test` also checks the model's own decoder rebuilds every coded block
-exactly, and decodes arbor-dwt's model coefficients of a 64 x 64 tile,
+exactly, and decodes arbor-dwt's model coefficients of 64 x 64 tiles,
 coded by the RTL and wrapped by a short test-side tier-2 writer, with
-OpenJPEG to the coefficients' standard inverse. Not run yet: layout,
+OpenJPEG to exactly the input image. Not run yet: layout,
 coverage, proofs and mutants, which come with the block's release.
 Synthesized and timed once to floorplan with `flow/arbor_t1enc/config.mk`:
 no clock-group path fails at 2,500 ps (worst +814 ps).
@@ -197,7 +241,11 @@ no clock-group path fails at 2,500 ps (worst +814 ps).
 ## Known issues
 
 See `KNOWN_ISSUES`. A test named there stays in the suite and runs; its
-failure is reported as an expected failure with the listed reason. The
-largest: arbor-dwt lifts rows before columns, as its requirements state,
-while JPEG 2000 Part 1 takes columns first, so a standard decoder rebuilds
-arbor-dwt's lossless tiles with a few samples off.
+failure is reported as an expected failure with the listed reason.
+
+arbor-dwt lifts each level's columns before its rows, the forward order
+that JPEG 2000 Part 1's normative inverse (annex F, 2D_SR: rows, then
+columns) undoes exactly; the requirements' sentence "rows are processed
+first, then columns" describes that inverse, and bit-exactness to Part 1,
+the first requirement, decides the forward order (the specification,
+section Lifting). arbor_idwt runs the standard's inverse.
