@@ -350,6 +350,17 @@ class BeatCapture:
             self.forward(beat, cycle)
 
 
+async def reference_tile(env, cfg, seed):
+    """A good tile whose last pixel is held for the sweeps' timing: sent, its
+    last pixel placed, its beats closed. Returns the tile and the cycle of its
+    last pixel."""
+    reference = env.tile(image(env, "noise", cfg, seed=seed), cfg, "reference", hold_tail=1)
+    env.source.start([reference])
+    pixel_cycle, _ = await place_held_pixel_and_writes(env, reference, [])
+    await wait_closed(env, reference.label)
+    return reference, pixel_cycle
+
+
 def classify_aborted_stream(beats, expected, label):
     """Outcome and prefix length of one swept tile's beats; fails on an illegal stream."""
     got = [normalize(beat) for _, beat in beats]
@@ -382,10 +393,7 @@ async def test_abort_after_last_read(dut):
     capture = BeatCapture(env)
     await env.begin(cfg)
 
-    reference = env.tile(image(env, "noise", cfg, seed=400), cfg, "reference", hold_tail=1)
-    env.source.start([reference])
-    pixel_cycle, _ = await place_held_pixel_and_writes(env, reference, [])
-    await wait_closed(env, reference.label)
+    reference, pixel_cycle = await reference_tile(env, cfg, seed=400)
     latency = final_beat_after(env, pixel_cycle) - pixel_cycle
     env.log.info(f"reference: final beat {latency} cycles after the last pixel")
     await env.check_sticky(STICKY_TILE_DONE, reference.label)
@@ -461,6 +469,19 @@ TAKEN_IN_COL = "COL(1)"
 TAKEN_IN_DRAIN = "the DRAIN after COL(1)"
 
 
+# Cycles searched after a tile's last pixel for its first column pass.
+PHASE_SEARCH_CYCLES = 1000
+
+
+def first_cycle_of(trace, first, phase, level):
+    """The first cycle in `phase` at `level` within PHASE_SEARCH_CYCLES of
+    cycle `first`."""
+    for cycle in range(first, first + PHASE_SEARCH_CYCLES):
+        if trace.at(cycle) == (phase, level):
+            return cycle
+    raise AssertionError(f"no cycle in phase {phase} at level {level} within {PHASE_SEARCH_CYCLES} of {first}")
+
+
 def last_cycle_of(trace, first, phase, level):
     """The last cycle of the first run of `phase` at `level` from cycle `first` on."""
     cycle = first
@@ -486,12 +507,9 @@ async def test_abort_on_last_column_read(dut):
     trace = PhaseTrace(env)
     await env.begin(cfg)
 
-    reference = env.tile(image(env, "noise", cfg, seed=500), cfg, "reference", hold_tail=1)
-    env.source.start([reference])
-    pixel_cycle, _ = await place_held_pixel_and_writes(env, reference, [])
-    await wait_closed(env, reference.label)
+    _, pixel_cycle = await reference_tile(env, cfg, seed=500)
     await env.cycles(2)
-    col_start = next(cycle for cycle in range(pixel_cycle, pixel_cycle + 1000) if trace.at(cycle) == (PHASE_COL, 1))
+    col_start = first_cycle_of(trace, pixel_cycle, PHASE_COL, 1)
     last_read = last_cycle_of(trace, col_start, PHASE_COL, 1)
     assert trace.at(last_read + 1) == (PHASE_DRAIN, 1), f"reference: {trace.at(last_read + 1)} after COL(1)"
     col_delay, last_read_delay = col_start - pixel_cycle, last_read - pixel_cycle
@@ -521,9 +539,7 @@ async def test_abort_on_last_column_read(dut):
         assert pulse_cycle - pixel_cycle == pulse_delay, f"bench: ABORT pulse in cycle {pulse_cycle}"
         await wait_closed(env, swept.label)
         tile = expected_tile(env, swept.label)
-        swept_col_start = next(
-            cycle for cycle in range(pixel_cycle, pixel_cycle + 1000) if trace.at(cycle) == (PHASE_COL, 1)
-        )
+        swept_col_start = first_cycle_of(trace, pixel_cycle, PHASE_COL, 1)
         assert swept_col_start - pixel_cycle == col_delay, (
             f"{swept.label}: COL(1) entered {swept_col_start - pixel_cycle} cycles after the last pixel, "
             f"the reference {col_delay}: the tiles' timings differ"
