@@ -1,5 +1,5 @@
 =========================================
-arbor-dwt: wavelet front end, release 1.0
+arbor-dwt: wavelet front end, release 2.0
 =========================================
 
 .. contents::
@@ -199,8 +199,8 @@ offset name       access fields                                      reset
 0x24   IRQ_EN     RW     interrupt enable, STICKY layout             0
 0x28   TILE_CNT   RO     tiles completed, wraps at 2^32              0
 0x2C   ABORT_CNT  RO     abort markers sent, wraps at 2^32           0
-0x30   VERSION    RO     [7:0] MINOR = 0, [15:8] MAJOR = 1           const
-                         (release 1.0), value 0x00000100
+0x30   VERSION    RO     [7:0] MINOR = 0, [15:8] MAJOR = 2           const
+                         (release 2.0), value 0x00000200
 ====== ========== ====== =========================================== ========
 
 Reset values of the shadow and the active set: ENABLE 0, SIGNED 0, RCT 1,
@@ -212,6 +212,16 @@ active width and height in samples.
 VERSION reports the hardware release as MAJOR.MINOR, so that firmware can
 tell the revision: MAJOR changes with an incompatible change of the
 register map or of the streams, MINOR with a compatible one.
+
+======== ======= ==============================================================
+VERSION  release what firmware sees
+======== ======= ==============================================================
+0x100    1.0     each level a row pass, then a column pass; beats in the
+                 column passes' order
+0x200    2.0     each level a column pass, then a row pass (section Emission
+                 order); beats in the row passes' order, other values; the
+                 register map as in 1.0
+======== ======= ==============================================================
 
 STATUS: BUSY is 1 whenever PHASE is not IDLE, and also in the cycle in
 which an accepted START is passed to the sequencer (the sequencer leaves
