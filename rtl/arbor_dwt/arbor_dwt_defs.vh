@@ -99,7 +99,7 @@ localparam [APB_ADDR_W-1:0] REG_VERSION = 8'h30;
 
 localparam [31:0] ID_VALUE = 32'h4144_5754;  // "ADWT"
 // VERSION: hardware release MAJOR.MINOR
-localparam [7:0] VERSION_MAJOR = 8'd1;
+localparam [7:0] VERSION_MAJOR = 8'd2;
 localparam [7:0] VERSION_MINOR = 8'd0;
 localparam integer VERSION_MINOR_LSB = 0;
 localparam integer VERSION_MAJOR_LSB = 8;
