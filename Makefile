@@ -183,8 +183,10 @@ pnr-flow: flow-home
 pnr: pnr-flow
 	$(MAKE) -k pnr-check gate-tile gate-reset PIX_W=$(PIX_W)
 
-# Sign-off: per-corner timing of the final database (setup at WC, hold at BC,
-# flow/signoff_sta.tcl), then flow/check_pnr.py on the reports and logs.
+# Sign-off: timing of the final database, all four figures (setup and hold
+# at WC and at BC) and at each corner the worst hold from the inputs, to the
+# outputs and from the reset (flow/signoff_sta.tcl); then flow/check_pnr.py
+# on the reports and logs fails on any of them negative, missing or unparsable.
 pnr-check: flow-home
 	@( $(PNR_MAKE) run RUN_SCRIPT=$(abspath flow/signoff_sta.tcl) RUN_LOG_NAME_STEM=6_signoff ) \
 	  > $(PNR_DIR)/signoff_pix$(PIX_W).log 2>&1 || \
