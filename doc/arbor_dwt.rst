@@ -218,9 +218,11 @@ VERSION  release what firmware sees
 ======== ======= ==============================================================
 0x100    1.0     each level a row pass, then a column pass; beats in the
                  column passes' order
-0x200    2.0     each level a column pass, then a row pass (section Emission
-                 order); beats in the row passes' order, other values; the
-                 register map as in 1.0
+0x200    2.0     each level a column pass, then a row pass, with the values of
+                 JPEG 2000 Part 1, annex F (`Lifting`_); beats in the row
+                 passes' order (`Emission order`_); STATUS.PHASE shows COL
+                 before ROW at each level; the register map as in 1.0 but for
+                 VERSION
 ======== ======= ==============================================================
 
 STATUS: BUSY is 1 whenever PHASE is not IDLE, and also in the cycle in
