@@ -38,8 +38,12 @@ MAPPED_OFFSETS = (
 )
 
 ID_VALUE = 0x41445754  # "ADWT"
-# Release 1.0: [15:8] MAJOR = 1, [7:0] MINOR = 0.
-VERSION_VALUE = 0x00000100
+# Release 2.0 (the specification, Register map): the column-first order
+# changed the coefficient stream incompatibly from release 1.0 (0x00000100),
+# so MAJOR is 2. VERSION holds MAJOR in [15:8] and MINOR in [7:0].
+VERSION_MAJOR = 2
+VERSION_MINOR = 0
+VERSION_VALUE = VERSION_MAJOR << 8 | VERSION_MINOR
 
 CMD_START = 1 << 0
 CMD_UPDATE = 1 << 1

@@ -1,5 +1,5 @@
 """Top-level cocotb tests of arbor-dwt's register interface: reset values,
-APB error responses, read-only and reserved bits, byte strobes, the tile and
+the release number (VERSION), APB error responses, read-only and reserved bits, byte strobes, the tile and
 abort counters and the interrupt.
 """
 
@@ -28,6 +28,8 @@ from arbor_dwt.tb.apb_regs import (
     STICKY_SHORT_ERR,
     STICKY_START_ERR,
     STICKY_TILE_DONE,
+    VERSION_MAJOR,
+    VERSION_MINOR,
     cfg_word,
 )
 from arbor_dwt.tb.env import with_changes
@@ -71,6 +73,23 @@ async def test_registers_after_reset(dut):
     status = await env.regs.read_status()
     assert status.raw == 0, f"STATUS {status} while idle"
     # The waiting pixel stays valid: the valid/ready rule forbids withdrawing it.
+    await env.finish()
+
+
+@cocotb.test()
+async def test_version_release(dut):
+    """Reset, then one APB read of VERSION: release 2.0, MAJOR in [15:8] and
+    MINOR in [7:0], the upper half zero, no PSLVERR. test_registers_after_reset
+    reads it too, among all registers; this one names the release in its
+    failure."""
+    env = await start_env(dut, 2000)
+    value = await env.regs.read_version()
+    assert env.regs.last_pslverr == 0, "PSLVERR on the read of VERSION"
+    expected = VERSION_MAJOR << 8 | VERSION_MINOR
+    assert value == expected, (
+        f"VERSION reads {value:#010x} (release {value >> 8 & 0xFF}.{value & 0xFF}), "
+        f"expected {expected:#010x} (release {VERSION_MAJOR}.{VERSION_MINOR})"
+    )
     await env.finish()
 
 

@@ -16,6 +16,7 @@ TOPLEVEL = "arbor_dwt"
 TEST_MODULES = {
     "arbor_dwt.top.register_tests": [
         "test_registers_after_reset",
+        "test_version_release",
         "test_apb_errors",
         "test_counters_and_irq",
     ],
@@ -66,6 +67,7 @@ MODULE_OF = {testcase: module for module, testcases in TEST_MODULES.items() for 
 
 DIRECTED_8 = [
     "test_registers_after_reset",
+    "test_version_release",
     "test_spec_smallest_example",
     "test_update_back_to_back",
     "test_update_on_last_pixel",
@@ -102,6 +104,7 @@ DIRECTED_8 = [
 # writes on a tile's last pixel.
 DIRECTED_12 = [
     "test_registers_after_reset",
+    "test_version_release",
     "test_spec_smallest_example",
     "test_update_back_to_back",
     "test_backpressure_random",

@@ -31,8 +31,8 @@ VERSION = 0x30
 MAPPED = [ID, PARAM, CFG, SIZE, CMD, STATUS, ACT_CFG, ACT_SIZE, STICKY, IRQ_EN, TILE_CNT, ABORT_CNT, VERSION]
 READ_ONLY = [ID, PARAM, STATUS, ACT_CFG, ACT_SIZE, TILE_CNT, ABORT_CNT, VERSION]
 ID_VALUE = 0x41445754  # "ADWT"
-# Release 1.0: [15:8] MAJOR = 1, [7:0] MINOR = 0.
-VERSION_MAJOR, VERSION_MINOR = 1, 0
+# Release 2.0 (the specification, Register map): [15:8] MAJOR = 2, [7:0] MINOR = 0.
+VERSION_MAJOR, VERSION_MINOR = 2, 0
 VERSION_VALUE = VERSION_MAJOR << 8 | VERSION_MINOR
 # Implemented bits of the writable registers; the rest read as zero.
 CFG_BITS = 0x0000_0F0F  # [0] ENABLE [1] SIGNED [2] RCT [3] GRAY [11:8] LEVELS
@@ -786,14 +786,14 @@ async def regs_status_view(dut):
 
 @unit_test(max_cycles=20_000)
 async def regs_version(dut):
-    """VERSION reads 0x00000100 (MAJOR 1, MINOR 0) at any parameter set, with
+    """VERSION reads 0x00000200 (MAJOR 2, MINOR 0) at any parameter set, with
     no error; writes of any data and strobes complete without error and change
     nothing; its value is a constant through counter, sticky, command and
     status activity; the addresses next to it are unmapped."""
     bench = await started_bench(dut, 313)
     rng = bench.rng
     value = await bench.read(VERSION)
-    assert value == VERSION_VALUE, f"VERSION reads 0x{value:08x}, expected 0x{VERSION_VALUE:08x} (release 1.0)"
+    assert value == VERSION_VALUE, f"VERSION reads 0x{value:08x}, expected 0x{VERSION_VALUE:08x} (release 2.0)"
     assert (value >> 8 & 0xFF, value & 0xFF, value >> 16) == (VERSION_MAJOR, VERSION_MINOR, 0)
     for data, strobe in ((0xFFFF_FFFF, 0xF), (0, 0xF), (0x0000_0201, 0b0011), (0xFFFF_FFFF, 0b0001), (0x1234_5678, 0)):
         await bench.write(VERSION, data, strobe)
