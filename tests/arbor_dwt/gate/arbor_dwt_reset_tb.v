@@ -1,6 +1,7 @@
 // Gate-level reset check of arbor-dwt: the netlist starts from X, rst_n is
 // held low with the inputs idle, then released; every control output must
-// be known (0 or 1) in every cycle after the release and through one APB read.
+// be known (0 or 1) in every cycle after the release and through two APB
+// reads, of ID and of VERSION, which must read the specification's values.
 
 `timescale 1ns / 1ps
 
@@ -16,6 +17,13 @@ module arbor_dwt_reset_tb;
   localparam real HALF_PERIOD_NS = 1.25;
   localparam integer CONTROL_OUTPUTS = 7;
   localparam integer REPORTED_FAULTS = 10;
+  // The specification's register map, typed here so that the netlist is
+  // checked against it and not against the design's include file: ID reads
+  // "ADWT", VERSION release 2.0.
+  localparam [APB_ADDR_W-1:0] SPEC_REG_ID = 8'h00;
+  localparam [APB_ADDR_W-1:0] SPEC_REG_VERSION = 8'h30;
+  localparam [APB_DATA_W-1:0] SPEC_ID = 32'h4144_5754;
+  localparam [APB_DATA_W-1:0] SPEC_VERSION = 32'h0000_0200;
 
   reg clk;
   reg rst_n;
@@ -143,6 +151,49 @@ module arbor_dwt_reset_tb;
     end
   endtask
 
+  // One APB read: setup phase, then access phase, driven just after rising
+  // edges and checked at the falling edge of each cycle; the read data must
+  // be the expected word. The labels name the register in fault reports.
+  task automatic apb_read_check;
+    input [APB_ADDR_W-1:0] address;
+    input [APB_DATA_W-1:0] expected;
+    input [8*24-1:0] name;
+    input [8*24-1:0] setup_label;
+    input [8*24-1:0] access_label;
+    begin
+      @(posedge clk);
+      #0.1;
+      apb_psel  = 1'b1;
+      apb_paddr = address;
+      @(negedge clk);
+      check_control(setup_label);
+      @(posedge clk);
+      #0.1;
+      apb_penable = 1'b1;
+      @(negedge clk);
+      check_control(access_label);
+      report_control(access_label);
+      if (apb_pready !== 1'b1) begin
+        faults = faults + 1;
+        $display("gate reset: FAULT: apb_pready is %b in the access phase of %0s", apb_pready,
+                 name);
+      end
+      if (apb_pslverr !== 1'b0) begin
+        faults = faults + 1;
+        $display("gate reset: FAULT: apb_pslverr is %b on the read of %0s", apb_pslverr, name);
+      end
+      if (apb_prdata !== expected) begin
+        faults = faults + 1;
+        $display("gate reset: FAULT: %0s reads %h, expected %h", name, apb_prdata, expected);
+      end else begin
+        $display("gate reset: %0s reads %h", name, apb_prdata);
+      end
+      @(posedge clk);
+      #0.1;
+      inputs_idle();
+    end
+  endtask
+
   task automatic inputs_idle;
     begin
       apb_psel = 1'b0;
@@ -192,51 +243,29 @@ module arbor_dwt_reset_tb;
     end
     report_control("idle after reset");
     report_data("idle after reset");
-    // One APB read of ID: setup phase, then access phase, driven just after
-    // rising edges and checked at the falling edge of each cycle.
-    @(posedge clk);
-    #0.1;
-    apb_psel  = 1'b1;
-    apb_paddr = REG_ID;
-    @(negedge clk);
-    check_control("APB setup phase");
-    @(posedge clk);
-    #0.1;
-    apb_penable = 1'b1;
-    @(negedge clk);
-    check_control("APB access phase");
-    report_control("APB access phase");
-    if (apb_pready !== 1'b1) begin
-      faults = faults + 1;
-      $display("gate reset: FAULT: apb_pready is %b in the access phase", apb_pready);
-    end
-    if (^apb_prdata === 1'bx) begin
-      faults = faults + 1;
-      $display("gate reset: FAULT: apb_prdata unknown in a read's access phase: %h", apb_prdata);
-    end
-    @(posedge clk);
-    #0.1;
-    inputs_idle();
+    apb_read_check(SPEC_REG_ID, SPEC_ID, "ID", "ID setup phase", "ID access phase");
+    apb_read_check(SPEC_REG_VERSION, SPEC_VERSION, "VERSION", "VERSION setup phase",
+                   "VERSION access phase");
     for (cycle_index = 0; cycle_index < 20; cycle_index = cycle_index + 1) begin
       @(negedge clk);
-      check_control("after the APB read");
+      check_control("after the APB reads");
     end
-    report_data("after the APB read");
+    report_data("after the APB reads");
     if (!x_before_reset) begin
       faults = faults + 1;
       $display(
           "gate reset: FAULT: no control output was X before reset (bench did not start from X)");
     end
     if (faults == 0) begin
-      $display("gate reset: PASS: control outputs known in all %0d cycles checked after reset",
-               checked_cycles);
+      $display("gate reset: PASS: control outputs known in all %0d cycles checked %0s",
+               checked_cycles, "after reset, ID and VERSION as specified");
     end else begin
-      $display(
-          "gate reset: FAIL: %0d faults in %0d cycles checked; unknown after reset:%0s%0s%0s%0s%0s%0s%0s",
-          faults, checked_cycles, ever_unknown[6] ? " pix_ready" : "",
-          ever_unknown[5] ? " coef_valid" : "", ever_unknown[4] ? " coef_last" : "",
-          ever_unknown[3] ? " coef_abort" : "", ever_unknown[2] ? " irq" : "",
-          ever_unknown[1] ? " apb_pready" : "", ever_unknown[0] ? " apb_pslverr" : "");
+      $display("gate reset: FAIL: %0d faults in %0d cycles checked; %0s%0s%0s%0s%0s%0s%0s%0s",
+               faults, checked_cycles, "see the FAULT lines; control outputs unknown after reset:",
+               ever_unknown[6] ? " pix_ready" : "", ever_unknown[5] ? " coef_valid" : "",
+               ever_unknown[4] ? " coef_last" : "", ever_unknown[3] ? " coef_abort" : "",
+               ever_unknown[2] ? " irq" : "", ever_unknown[1] ? " apb_pready" : "",
+               ever_unknown[0] ? " apb_pslverr" : "");
     end
     $finish;
   end

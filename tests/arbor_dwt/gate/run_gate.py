@@ -7,7 +7,9 @@ the project's model of the tile-memory macro:
          cocotb test (tile_tests.test_case), every beat bit-exact against
          the reference model;
   reset  arbor_dwt_reset_tb.v: from X, reset held and released with the
-         inputs idle; fails on any X or Z on a control output.
+         inputs idle, then APB reads of ID and VERSION; fails on any X or Z
+         on a control output, on a read without pready or with pslverr, and
+         on read data other than the specification's ID and VERSION.
 
 Exit status 0 only when the check ran and passed; a missing file or tool, a
 crash or a time-out fails.
