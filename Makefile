@@ -183,10 +183,13 @@ pnr-flow: flow-home
 pnr: pnr-flow
 	$(MAKE) -k pnr-check gate-tile gate-reset PIX_W=$(PIX_W)
 
-# Sign-off: timing of the final database, all four figures (setup and hold
-# at WC and at BC) and at each corner the worst hold from the inputs, to the
-# outputs and from the reset (flow/signoff_sta.tcl); then flow/check_pnr.py
-# on the reports and logs fails on any of them negative, missing or unparsable.
+# Sign-off: flow/signoff_sta.tcl times the final database with extracted
+# parasitics: setup and hold at WC and at BC, and at each corner the worst hold
+# from the inputs other than the reset, to the outputs and from the reset.
+# flow/check_pnr.py then fails on an unrouted net, global-route overflow, a DRC
+# violation, an error in the flow's logs, a clock other than 2,500 ps, a
+# check_setup warning, a stale report, or any of those slacks negative,
+# missing, repeated, without a timed path or unparsable.
 pnr-check: flow-home
 	@( $(PNR_MAKE) run RUN_SCRIPT=$(abspath flow/signoff_sta.tcl) RUN_LOG_NAME_STEM=6_signoff ) \
 	  > $(PNR_DIR)/signoff_pix$(PIX_W).log 2>&1 || \
