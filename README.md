@@ -6,7 +6,7 @@ Verilog-2005 and tested with cocotb against independent Python models.
 
 | block | what it is | status | specification |
 |---|---|---|---|
-| arbor-dwt | wavelet front end of the encoder: level shift, reversible colour transform, 1 to LEVELS_MAX levels of 2-D 5/3 lifting, tagged coefficients to DMA | release 1.0 | [doc/arbor_dwt.rst](doc/arbor_dwt.rst) |
+| arbor-dwt | wavelet front end of the encoder: level shift, reversible colour transform, 1 to LEVELS_MAX levels of 2-D 5/3 lifting, tagged coefficients to DMA | release 2.0 | [doc/arbor_dwt.rst](doc/arbor_dwt.rst) |
 | arbor_idwt | inverse 5/3 engine for decode: tagged coefficients in, in any order, pixels out in raster order | built and tested; layout, coverage, proofs and mutants come with its release | [doc/arbor_idwt.rst](doc/arbor_idwt.rst) |
 | arbor_t1enc | tier-1 block encoder: bit-plane context modelling and the MQ coder of JPEG 2000 Part 1 | built and tested; layout, coverage, proofs and mutants come with its release | [doc/arbor_t1enc.rst](doc/arbor_t1enc.rst) |
 
@@ -54,13 +54,13 @@ it and ends with an `N passed, N failed` line.
 | `make coverage` | arbor-dwt: unit and top-level tests on coverage builds; fails below 90 % of the RTL's lines or branches, on a test-plan cover point never hit, or on missing data |
 | `make formal` | arbor-dwt: SymbiYosys proofs of the key control properties (`tests/arbor_dwt/formal`); any task not PASS fails |
 | `make mutants` | arbor-dwt: 30 deliberate test bugs, one-line RTL faults from `tests/arbor_dwt/mutants/mutants.tsv`, each applied to a copy of the RTL and run against the test named beside it |
-| `make pnr` | arbor-dwt, outside CI: the stock OpenROAD flow on ASAP7 at `PIX_W` (8 by default, `PIX_W=12` for the widest words), then `pnr-check` (routing, router DRC, setup and hold at the slow and at the fast corner), `gate-tile` (the routed netlist through a whole tile, bit-exact against the model) and `gate-reset` (the routed netlist in Icarus from X: every control output known after reset) |
+| `make pnr` | arbor-dwt, outside CI: the stock OpenROAD flow on ASAP7 at `PIX_W` (8 by default, `PIX_W=12` for the widest words), then `pnr-check` (routing, router DRC, setup and hold at the slow and at the fast corner), `gate-tile` (the routed netlist through a whole tile, bit-exact against the model) and `gate-reset` (the routed netlist in Icarus from X: every control output known after reset, and ID and VERSION read the specification's values) |
 
 Variables: `ARBOR_FULL_SWEEP=1 make test` runs the full size sweeps instead
 of the sampled CI subsets; `make test SOAK_SEEDS=N` adds N seeds to
 arbor-dwt's constrained-random soak.
 
-## arbor-dwt, release 1.0
+## arbor-dwt, release 2.0
 
 RGB tiles in raster order on a valid/ready port, DC level shift, the
 reversible component transform (or bypass, or grayscale), 1 to LEVELS_MAX
@@ -70,9 +70,9 @@ JPEG 2000 Part 1, annex F, three component engines in parallel, tagged
 coefficients out on a valid/ready port in which every output comes from a
 flop. Tile size, level count and mode change between tiles through shadow
 registers while pixels keep coming. Parameters `PIX_W` (8 to 12, default
-8), `MAX_TILE` (default 64), `LEVELS_MAX` (default 3). Release 1.0 holds
+8), `MAX_TILE` (default 64), `LEVELS_MAX` (default 3). Release 2.0 holds
 one tile at a time (pix_ready is low during the passes); VERSION reads
-0x00000100.
+0x00000200.
 
 Measured by `make test` (top-level `test_cycle_budget`, 64 x 64 tile at
 three levels, coef_ready high), against the requirements' targets:
@@ -94,29 +94,37 @@ corner BC, on the routed database with extracted parasitics; `pnr-check`,
 
 | figure | PIX_W 8 | PIX_W 12 | target |
 |---|---|---|---|
-| cells (standard cells + macros) | 29,228 + 3 | 35,278 + 3 | |
-| area, core utilisation | 14,015 um2 of 28,960 um2, 48.4 % | 14,885 um2, 51.4 % | |
-| nets routed, router DRC violations | all 25,720, 0 | all 31,645, 0 | all, 0 |
-| worst setup slack at WC | +224.35 ps | +16.42 ps | not negative |
-| worst hold slack at WC | +67.38 ps | +60.58 ps | not negative |
-| worst setup slack at BC | +916.88 ps | +829.51 ps | not negative |
-| worst hold slack at BC | +15.56 ps | -0.99 ps (missed, `KNOWN_ISSUES`) | not negative |
-| worst hold slack at BC from the inputs, to the outputs, from the reset | +87.31, +35.97, +85.04 ps | +138.47, +19.84, +145.93 ps | not negative |
+| cells (standard cells + macros) | 29,233 + 3 | 35,411 + 3 | |
+| area, core utilisation | 14,004 um2 of 28,960 um2, 48.4 % | 14,868 um2, 51.3 % | |
+| nets routed, router DRC violations | all 25,718, 0 | all 31,897, 0 | all, 0 |
+| worst setup slack at WC | +36.77 ps | +50.44 ps | not negative |
+| worst hold slack at WC | +64.01 ps | +67.10 ps | not negative |
+| worst setup slack at BC | +835.86 ps | +840.99 ps | not negative |
+| worst hold slack at BC | +8.34 ps | +21.06 ps | not negative |
+| worst hold slack at WC from the inputs, to the outputs, from the reset | +274.73, +316.66, +370.98 ps | +279.08, +338.16, +238.23 ps | not negative |
+| worst hold slack at BC from the inputs, to the outputs, from the reset | +104.66, +26.00, +155.56 ps | +107.18, +32.78, +84.29 ps | not negative |
 | routed netlist through a 64 x 64 tile, bit-exact (`gate-tile`) | pass: 4,096 pixels in 4,096 cycles, last pixel to final beat 10,839 | pass: the 12-bit worst-case tile, 4,096 pixels in 4,096 cycles, last pixel to final beat 10,839 | |
-| routed netlist from X, control outputs known after reset (`gate-reset`) | pass | pass | |
+| routed netlist from X: control outputs known after reset, ID and VERSION read 0x41445754 and 0x00000200 (`gate-reset`) | pass | pass | |
+| flow time, the sum of its stages (8 cores; the two widths side by side up to global route, then the detailed routes one after the other) | 6,092 s | 6,432 s | |
 
-The worst setup path at WC runs from an APB input (apb_psel at PIX_W 8,
-apb_paddr[0] at PIX_W 12) through the hold buffers that the minimum input
-delay needs into the APB decode: at PIX_W 8 the clock reaches the flops 140
-to 174 ps after clk at BC, so an input carries about 150 ps of hold delay
-there, about 700 ps at WC. That is why setup at WC is far below the
-+977 ps of the release layout, which had no minimum port delays.
+The worst setup path at WC runs from an APB input (apb_pwrite at PIX_W 8,
+apb_paddr[0] at PIX_W 12) into a read-data flop of the register file,
+through the hold buffers that the minimum port delays need: 37 buffers,
+1,248 ps at WC, on that path at PIX_W 8 (39 and 1,279 ps at PIX_W 12). A
+minimum input delay of 32 ps against a clock that reaches the flops much
+later needs hold delay on every input at BC, and the same buffers are about
+twice as slow at WC (567 ps of them at BC on that path at PIX_W 8). Setup at WC is therefore far below the
++977 ps of the release 1.0 layout, which had no minimum port delays, and
+it moves from run to run with the hold repair: the third run below gave
++224.35 ps at PIX_W 8 and +16.42 ps at PIX_W 12. The worst hold at BC at
+PIX_W 8, +8.34 ps, is from the sequencer's tile-memory address flop to a
+macro address pin; the same kind of path missed by 0.99 ps at PIX_W 12 in
+the third run, so these margins are thin and not held by any setting
+(`KNOWN_ISSUES`).
 
-The figures are those of the third run. The RTL is that of the
-column-first sequencer; the constant names and guards added to
-`arbor_dwt_seq.v` after the run were proved equivalent to it by eqy at both
-widths. Each run was the flow's own make with `flow/arbor_dwt/config.mk` in
-a work folder (the command `pnr-flow` runs), then `make pnr-check gate-tile
+The figures are those of the fourth run, on the RTL of release 2.0 as it is
+here. Each run was the flow's own make with `flow/arbor_dwt/config.mk` in a
+work folder (the command `pnr-flow` runs), then `make pnr-check gate-tile
 gate-reset`:
 
 1. Hold repair 25 ps above zero (`HOLD_SLACK_MARGIN` in `flow/asap7.mk`).
@@ -132,14 +140,19 @@ gate-reset`:
    stage's repair found 5,272 and 6,165 endpoints below the margin (most
    flop-to-flop paths sit 25 to 75 ps above zero) and stopped at the flow's
    buffer limit (RSZ-0060). No layout.
-3. The figures above: 25 ps again, and the global-route stage's repair
-   aims 60 ps higher at the output ports only
-   (`flow/arbor_dwt/grt_output_hold_pre.tcl` and `_post.tcl`; routing and
-   sign-off time the ports as constrained). Both widths were resumed from
-   the first run's clock tree, whose settings are the same. PIX_W 8 passes
-   `make pnr`. PIX_W 12 misses hold at BC by 0.99 ps on one tile-memory
-   address pin (`KNOWN_ISSUES`), so `make pnr PIX_W=12` fails; its setup at
-   WC, +16.42 ps, has the same cause as PIX_W 8's: the inputs' hold buffers.
+3. 25 ps again, and the global-route stage's repair aims 60 ps higher at
+   the output ports only (`flow/arbor_dwt/grt_output_hold_pre.tcl` and
+   `_post.tcl`; routing and sign-off time the ports as constrained), resumed
+   from the first run's clock tree, on the RTL before VERSION became 2.0.
+   PIX_W 8 passed `make pnr` (setup +224.35 ps at WC, hold +15.56 ps at
+   BC). PIX_W 12 missed hold at BC by 0.99 ps, from the ingest unit's
+   address flop through the memory-port ownership mux to a tile-memory
+   address pin; setup +16.42 ps at WC.
+4. The figures above: the settings of the third run, the whole flow from
+   synthesis at both widths, after VERSION_MAJOR became 2 (the
+   specification, Register map: the coefficient stream changed
+   incompatibly). `make pnr` passes at PIX_W 8 and at PIX_W 12. The
+   constraints and the four-corner sign-off are those of the third run.
 
 Verification, each figure from the target named:
 
