@@ -1,6 +1,6 @@
 """Top-level cocotb tests of arbor-dwt's register interface: reset values,
-the release number (VERSION), APB error responses, read-only and reserved bits, byte strobes, the tile and
-abort counters and the interrupt.
+the release number (VERSION), APB error responses, read-only and reserved
+bits, byte strobes, the tile and abort counters and the interrupt.
 """
 
 import cocotb
@@ -30,6 +30,7 @@ from arbor_dwt.tb.apb_regs import (
     STICKY_TILE_DONE,
     VERSION_MAJOR,
     VERSION_MINOR,
+    VERSION_VALUE,
     cfg_word,
 )
 from arbor_dwt.tb.env import with_changes
@@ -85,10 +86,9 @@ async def test_version_release(dut):
     env = await start_env(dut, 2000)
     value = await env.regs.read_version()
     assert env.regs.last_pslverr == 0, "PSLVERR on the read of VERSION"
-    expected = VERSION_MAJOR << 8 | VERSION_MINOR
-    assert value == expected, (
+    assert value == VERSION_VALUE, (
         f"VERSION reads {value:#010x} (release {value >> 8 & 0xFF}.{value & 0xFF}), "
-        f"expected {expected:#010x} (release {VERSION_MAJOR}.{VERSION_MINOR})"
+        f"expected {VERSION_VALUE:#010x} (release {VERSION_MAJOR}.{VERSION_MINOR})"
     )
     await env.finish()
 
